@@ -51,6 +51,16 @@ module tmq_top
 
   logic rst_sync_n;
 
+  logic                         book_ready;
+  logic                         fill_ready;
+  logic                         req_valid;
+  logic                         ack_ready;
+  logic                         axi_awready;
+  logic                         axi_wready;
+  logic                         axi_bvalid;
+  logic                         axi_arready;
+  logic                         axi_rvalid;
+
   logic                         init_active;
   logic [INIT_W-1:0]            init_index;
 
@@ -111,7 +121,7 @@ module tmq_top
     .clk            (clk),
     .rst_ni         (rst_sync_n),
     .book_valid_i   (book_valid_i),
-    .book_ready_o   (book_ready_o),
+    .book_ready_o   (book_ready),
     .book_i         (book_i),
     .bank_select_i  (bank_select),
     .generation_i   (generation),
@@ -160,7 +170,7 @@ module tmq_top
     .init_active_i     (init_active),
     .init_index_i      (init_index),
     .fill_valid_i      (fill_valid_i),
-    .fill_ready_o      (fill_ready_o),
+    .fill_ready_o      (fill_ready),
     .fill_i            (fill_i),
     .pos_cmd_valid_i   (pos_cmd_valid),
     .pos_cmd_i         (pos_cmd),
@@ -210,11 +220,11 @@ module tmq_top
     .kill_draining_o  (kill_draining),
     .global_depth_i   (global_depth),
     .global_rate_i    (global_rate),
-    .req_valid_o      (req_valid_o),
+    .req_valid_o      (req_valid),
     .req_ready_i      (req_ready_i),
     .req_o            (req_o),
     .ack_valid_i      (ack_valid_i),
-    .ack_ready_o      (ack_ready_o),
+    .ack_ready_o      (ack_ready),
     .ack_i            (ack_i),
     .events_o         (decision_events)
   );
@@ -231,21 +241,21 @@ module tmq_top
     .init_active_i      (init_active),
     .init_index_i       (init_index),
     .s_axi_awvalid      (s_axi_awvalid),
-    .s_axi_awready      (s_axi_awready),
+    .s_axi_awready      (axi_awready),
     .s_axi_awaddr       (s_axi_awaddr),
     .s_axi_awprot       (s_axi_awprot),
     .s_axi_wvalid       (s_axi_wvalid),
-    .s_axi_wready       (s_axi_wready),
+    .s_axi_wready       (axi_wready),
     .s_axi_wdata        (s_axi_wdata),
     .s_axi_wstrb        (s_axi_wstrb),
-    .s_axi_bvalid       (s_axi_bvalid),
+    .s_axi_bvalid       (axi_bvalid),
     .s_axi_bready       (s_axi_bready),
     .s_axi_bresp        (s_axi_bresp),
     .s_axi_arvalid      (s_axi_arvalid),
-    .s_axi_arready      (s_axi_arready),
+    .s_axi_arready      (axi_arready),
     .s_axi_araddr       (s_axi_araddr),
     .s_axi_arprot       (s_axi_arprot),
-    .s_axi_rvalid       (s_axi_rvalid),
+    .s_axi_rvalid       (axi_rvalid),
     .s_axi_rready       (s_axi_rready),
     .s_axi_rdata        (s_axi_rdata),
     .s_axi_rresp        (s_axi_rresp),
@@ -273,5 +283,18 @@ module tmq_top
     .pos_read_value_i   (pos_read_value),
     .events_i           (events)
   );
+
+  // Gate the handshakes with the reset level
+  // An asynchronous reset clears a flop on its edge in simulation. A power-up with the reset already
+  // low has no edge, so the port flops would show random values until the first clock.
+  assign book_ready_o  = book_ready && rst_sync_n;
+  assign fill_ready_o  = fill_ready && rst_sync_n;
+  assign req_valid_o   = req_valid && rst_sync_n;
+  assign ack_ready_o   = ack_ready && rst_sync_n;
+  assign s_axi_awready = axi_awready && rst_sync_n;
+  assign s_axi_wready  = axi_wready && rst_sync_n;
+  assign s_axi_bvalid  = axi_bvalid && rst_sync_n;
+  assign s_axi_arready = axi_arready && rst_sync_n;
+  assign s_axi_rvalid  = axi_rvalid && rst_sync_n;
 
 endmodule
