@@ -711,8 +711,7 @@ from it.
    * - POS_READ write handshake in cycle p
      - Result in POS_VALUE at the end of p+3, with the fills handshaked in p or earlier.
 
-In one resolution cycle t, effects are applied in this order: acks handshaked in t-2, fills
-handshaked in t-2, the decision of update t-21, then the kill.
+The order of the effects inside one resolution cycle is given in `Resolution`_.
 
 Sequence numbers
 ----------------
@@ -885,97 +884,176 @@ Decision
 
 The decision compares each side's desired quote with what order entry holds, bid before ask.
 Its state is a live flag, a refresh flag and a cancel-owed flag per side of every instrument,
-the live quote (price and size) per side, 64 request slots, the token buckets and the kill.
+the live quote (price and size) per side, 64 request slots, the token buckets and the kill. A
+slot holds one request (kind, instrument, side, price, size, generation, sequence) and at most
+one pending entry. A side is in flight while a slot holds it.
+
+Resolution
+~~~~~~~~~~
+
+Every change to slots, flags, buckets and live quotes is made in the resolution cycle t of an
+update (t = u+21) and is visible from t+1. Within the cycle the steps apply in this order, each
+seeing the results of those before it:
+
+#. the ack handshaked in cycle t-2,
+#. the fill handshaked in cycle t-2,
+#. the decision of update u, bid before ask,
+#. the owed-cancel scanner,
+#. the kill, when it is in effect.
+
+Actions
+~~~~~~~
+
+Each side compares its desired quote D with a reference after steps 1 and 2. The reference is
+the request in its slot when the side is in flight (a cancel in flight counts as not live), and
+the live quote L otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - Desired
+     - Reference
+     - Action
+   * - disabled
+     - live
+     - cancel
+   * - disabled
+     - not live
+     - nothing
+   * - enabled
+     - not live
+     - new
+   * - enabled
+     - live, and refresh set, or D.size != L.size, or D.price != L.price and
+       \|D.price - L.price\| >= threshold
+     - replace
+   * - enabled
+     - live otherwise
+     - nothing
+
+Refresh is used against the in-flight request too. An update with outcome position (see `Fills
+and the recent-fill rule`_) turns every new and replace into nothing and leaves a side with
+nothing to do as it was. Updates with outcome mode off or no fair still send the cancels of
+their pulled sides.
 
 Sides not in flight
 ~~~~~~~~~~~~~~~~~~~
 
-A side is in flight while a slot holds a request for it. For a side that is not in flight, with
-desired quote D and live quote L:
-
 .. list-table::
    :header-rows: 1
-   :widths: 45 55
+   :widths: 16 40 44
 
-   * - Condition
-     - Action
-   * - D disabled and the side is live
-     - cancel
-   * - D disabled and the side is not live
-     - nothing
-   * - D enabled and the side is not live
-     - new
-   * - D enabled, live, and refresh set, or D.size != L.size, or D.price != L.price and
-       \|D.price - L.price\| >= threshold
-     - replace
-   * - otherwise
-     - nothing
+   * - Action
+     - Issued when
+     - Effect
+   * - new, replace
+     - a slot beyond the reserve, a token from the instrument bucket and from the global
+       bucket, and the output budget are available
+     - Slot allocated, request queued, tokens taken, refresh and owed cleared. Otherwise the
+       side is throttled and nothing changes.
+   * - cancel
+     - a slot and the output budget are available
+     - Slot allocated, cancel queued with the live quote, owed cleared. Otherwise owed is set
+       (counted owed) and the side counts as throttled.
+   * - nothing
+     -
+     - Owed cleared.
 
-A new or replace needs a free slot beyond the reserve of 4 (more than 4 slots free), a token
-from the instrument bucket and from the global bucket, and a beat within the output budget. If
-any of these is missing, the side is throttled and nothing changes. A cancel needs any free slot
-and a beat within the output budget. Without them the side's cancel-owed flag is set instead.
-Issuing a new or replace clears refresh. The owed flag is cleared when the decision issues a
-new, replace or cancel for the side, or finds that nothing needs sending.
+Free slots are counted at the start of cycle t, so a slot freed in t is usable from t+1. The bid
+takes the lowest free slot. It needs one free slot for a cancel and more than 4 (the reserve)
+for a quote. The ask takes the highest free slot. It needs two free slots for either kind, and
+for a quote more than 4, or more than 5 when the bid has taken a slot in the same decision.
 
 Sides in flight and pending entries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For a side in flight, the desired quote is compared with the request in its slot by the rules
-above, as if that request were already live (a cancel in flight counts as not live).
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
 
-* If nothing would be sent, the slot's pending entry, if any, is cleared (counted as
-  superseded).
-* If a cancel would be sent, a pending cancel is stored.
-* If a new or replace would be sent, a pending quote (price, size, generation, sequence and
-  bank of the update) is stored. It needs a token from both buckets unless the entry it replaces
-  already holds tokens. When it needs tokens and cannot get them, the side is throttled and the
-  older entry is kept. The entry records whether it holds tokens.
+   * - Action
+     - Effect
+   * - nothing
+     - The slot's pending entry, if any, is cleared (counted superseded).
+   * - cancel
+     - A pending cancel is stored, unless one is already there.
+   * - new, replace
+     - A pending quote is stored with the update's price, size, generation, sequence and bank.
 
-A stored entry replaces any older one, which counts as superseded. Storing a pending quote
-leaves refresh as it is.
+A pending quote needs a token from both buckets unless the entry it replaces is a pending quote,
+whose tokens it inherits. Without them the side is throttled and the older entry stays. Every
+stored pending quote therefore holds tokens, and a pending cancel holds none. Replacing an
+entry counts superseded. Storing a pending quote leaves refresh as it is.
 
 Acks
 ~~~~
 
-An ack handshaked in cycle a is applied at the resolution in a+2. It must name a busy slot whose
-request has been sent on the port, with the same instrument and side. Any other ack is dropped
-and counted as a bad ack.
+An ack handshaked in cycle a is applied at the resolution in a+2. It is valid when its slot is
+below 64, in cycle a+1 the slot holds a request of the ack's instrument and side that is on the
+port or sent, and in cycle a+2 the slot still holds it and its beat has handshaked (in cycle
+a+1 or earlier). An ack that handshakes in the same cycle as its request is therefore valid.
+Any other ack is dropped and counted as a bad ack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Status
+     - Request new or replace
+     - Request cancel
+   * - accepted
+     - Live, with the request's price and size
+     - Not live
+   * - reject, unknown order
+     - Not live. Counted rejected
+     - Not live. Counted rejected
+   * - reject, other (or 3)
+     - Live unchanged, refresh set. Counted rejected
+     - Live unchanged. Counted rejected
+
+Then the slot's pending entry is handled, with live as the ack left it:
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Status
-     - Effect on the side
-   * - accepted
-     - New or replace: live, with the request's price and size. Cancel: not live
-   * - reject, unknown order
-     - Not live. Counted as rejected
-   * - reject, other (or 3)
-     - Live flag and quote unchanged. A rejected new or replace sets refresh. Counted as
-       rejected
+   * - Pending entry
+     - Outcome
+   * - none
+     - Slot freed.
+   * - cancel, side live
+     - Sent from the same slot with the live quote's price and size (counted released).
+   * - cancel, side not live
+     - Dropped and slot freed (counted dropped).
+   * - quote, stale
+     - Dropped and slot freed (counted dropped).
+   * - quote, not stale
+     - Sent from the same slot as a new if the side is not live and as a replace if it is
+       (counted released).
 
-Then the slot's pending entry is handled:
+A pending quote is stale when the kill is in effect in cycle a+2, when the generation in cycle
+a+1 is 2 or more ahead of the entry's, or when it is exactly 1 ahead and the instrument's bank
+select in cycle a+1 differs from the entry's bank. A released request keeps its own generation
+and sequence.
 
-* A pending cancel is sent from the same slot if the side is live, and is dropped (counted)
-  otherwise.
-* A pending quote is dropped (counted) if the kill is in effect, if the instrument's bank select
-  differs from the bank of the entry, or if the generation has advanced by more than one since
-  the entry's update. Otherwise it is sent from the same slot as a new if the side is not live
-  and as a replace if it is live, using the tokens it holds (counted as released). Refresh is
-  cleared when the released request handshakes on the port.
-* With no pending entry the slot is freed.
+Refresh
+~~~~~~~
+
+A side's refresh flag is set by a fill of that side and by a new or replace rejected with
+reject (other) or status 3. It is cleared by a new or replace issued directly, and by a
+released new or replace whose beat handshakes in cycle h, at the resolution in h+1. A fill's set
+wins over a clear in the same cycle.
 
 Fills and the recent-fill rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A fill handshaked in cycle f sets the refresh flag of its side at the resolution in f+2 and
-drops every pending quote (not cancels) of its instrument, counted as dropped. The refresh set
-wins over a decision's clear in the same cycle. An update accepted in cycle u whose instrument
-has a fill handshaked in cycles u+1 to u+19 sends no new or replace and stores no pending quote,
-because its sizes may be stale. Its cancels still go, refresh stays set, and the update is
-counted with outcome position.
+drops every pending quote (not cancels) of its instrument, each counted dropped. An update
+accepted in cycle u whose instrument has a fill handshaked in cycles u+1 to u+19 has outcome
+position. It issues and stores no new or replace, because its sizes may be stale, keeps the
+pending entries and owed flags of sides with nothing to do, and still sends its cancels (direct
+when the side is not in flight, as a pending cancel when it is).
 
 If a filled order was fully filled, order entry rejects the following replace as unknown, and
 the next decision sends a new.
@@ -983,43 +1061,53 @@ the next decision sends a new.
 Owed cancels
 ~~~~~~~~~~~~
 
-Cancels are never dropped. A side with its cancel-owed flag set is served by a scanner, which
-picks a side that is owed, live and not in flight when a slot is free and a beat is available.
-Its cancel carries the current generation and sequence 0. An owed flag on a side that is not live
-is cleared without a request.
+Cancels are never dropped. The owed flags are set only on live sides, and a flag is cleared when
+its side stops being live. A scanner walks the flags in chunks of 64 sides (32 instruments) and
+tries the owed sides of a chunk one per cycle, lowest first. A side picked in cycle c is tried at
+the resolution in c+2, and its cancel is issued when, in that cycle, the side is still owed and
+not in flight, the update being resolved is of another instrument, at least three slots are
+free, and fewer than two entries wait in the release queue. The cancel carries the live quote,
+the current generation and sequence 0, and clears the owed flag. A side that is not issued waits
+until the scanner returns to its chunk.
 
 Token buckets
 ~~~~~~~~~~~~~
 
-Each instrument bucket holds a deficit dft (8 bits) and a stamp (48 bits), and ``now`` is a
-48-bit cycle count. At the resolution of every update that is not stale:
+Each instrument bucket is kept as the cycle F at which it is full again (48 bits, 0 after reset).
+For an update resolved in cycle t (counted from reset) with token_depth D and s =
+2^token_shift, the j-th token of the decision (j = 1 for the first side that takes one, 2 for
+the second) is available when D = 0, or when D >= j and F - t <= (D - j) * s. The bucket is
+written back as max(F, t) + taken * s, with taken = 0 when D = 0. A commit that changes
+token_shift while tokens are outstanding rescales the outstanding deficit.
 
-::
-
-   n      = min(255, (now - stamp) >> token_shift)
-   d1     = 0 if n >= dft, else dft - n
-   stamp1 = now if d1 = 0, else stamp + (n << token_shift)
-
-A token is available to a side if token_depth = 0 or d1 + taken + 1 <= token_depth, where taken
-counts tokens the bid side took in the same decision. The bucket is written back with
-dft = d1 + taken (0 when token_depth is 0) and stamp = stamp1. After reset every bucket is full.
-
-The global bucket holds a level in 1/256 token (24 bits). Every cycle the level becomes
-min(GLOBAL_DEPTH * 256, level + GLOBAL_RATE), and each token taken subtracts 256. Writing
-GLOBAL_DEPTH sets the level to GLOBAL_DEPTH * 256. A depth of 0 means no global limit.
+The global bucket holds a level L in 1/256 token (24 bits). A first token is available when
+GLOBAL_DEPTH is 0 or L >= 256, and a second when L >= 512. At the end of every cycle L becomes
+min(GLOBAL_DEPTH * 256, L + GLOBAL_RATE) - 256 * taken. In the cycle after GLOBAL_DEPTH changes
+value, L is set to GLOBAL_DEPTH * 256 instead, and while GLOBAL_DEPTH is 0, L is 0. Writing the
+value it already holds reloads nothing.
 
 Tokens are taken by a new or replace issued directly and by a pending quote stored without
-held tokens. Cancels never take tokens.
+inherited tokens, the same number from both buckets. Cancels never take tokens.
 
 Output budget
 ~~~~~~~~~~~~~
 
-The port sends one beat per cycle, and one update may need two requests. The decision issues a
-request directly only if it can be valid on the port no later than cycle u+24 of its update with
-the port ready from then on. Otherwise the side is throttled (a cancel becomes owed). Direct
-requests leave in order of issue, bid before ask. Released pending requests and owed cancels
-use beats that no direct request needs, oldest first. Once the oldest of them has waited 16
-cycles, the next beat is reserved for it and the direct budget counts that beat as used.
+The port sends one beat per cycle, and one update may need two requests. Direct requests wait in
+a direct queue (bid before ask), and released requests and owed cancels in a release queue,
+oldest first. In the resolution cycle t, let Q be the number of entries in the direct queue,
+S = 1 when Q = 0 or when Q = 1 and that entry was queued in t-1 (else 0), and G = 1 while the
+starvation guard is on (else 0). The k-th direct request of the update (k = 0 for the first,
+cancels included) is issued only when Q + k + S + G <= 2. Otherwise it is throttled, and a
+cancel becomes owed. The budget does not look at ``req_ready_i``. With the port ready in every
+cycle from t on, every issued request is valid no later than u+24.
+
+The output register loads when it is empty or its beat handshakes. It takes the head of the
+release queue when that head can be sent and the direct queue is empty, holds only an entry
+queued in the cycle before, or has a head that cannot be sent. Otherwise it takes the direct
+head. A head cannot be sent when its slot was voided by the kill (it is removed without a beat),
+or when it is a new or replace while the kill is in effect. An entry that joins the release
+queue at the end of cycle e has waited 16 cycles from cycle e+16 on, and the starvation guard is
+on in every cycle in which the head of the release queue has waited that long.
 
 Outcomes
 ~~~~~~~~
@@ -1047,32 +1135,37 @@ Every accepted update is counted in exactly one outcome, the first of this list 
    * - pending
      - At least one pending entry was stored
    * - throttled
-     - At least one side was throttled
+     - At least one side was throttled or made owed
    * - unchanged
      - Nothing was needed
 
 Kill
 ----
 
-Writing 1 to KILL in cycle k stops quoting within 4 cycles. From the resolution in k+2 on:
+Writing 1 to KILL in cycle k stops quoting within 4 cycles. The kill is in effect from cycle k+2,
+and while it is in effect, in every cycle:
 
-* decisions issue and store nothing (outcome killed),
+* decisions issue and store nothing (outcome killed), while the scanner keeps running,
+* every live side is owed,
 * every pending quote becomes a pending cancel,
-* every slot holding a new or replace with no pending entry gets a pending cancel,
-* every live side is marked cancel owed,
-* new and replace requests not yet on the port are withdrawn. A withdrawal is handled like a
-  reject (other) that does not set refresh, so the slot's pending cancel goes out if the side is
-  live and is dropped otherwise.
+* every slot whose request is a new or replace (queued, on the port or sent) and that has no
+  pending entry gets a pending cancel,
+* every pending cancel becomes a kill cancel, with the current generation and sequence 0,
+* a new or replace still queued is withdrawn. If its side is live, the slot's request becomes a
+  kill cancel with the live quote and keeps its place in the queue. Otherwise the slot is voided
+  (counted dropped) and freed when its entry reaches the head of its queue,
+* the output register loads no new or replace.
 
 No new or replace beat becomes valid in cycle k+4 or later while the kill is in effect. A beat
-already valid on the port completes, and its ack releases the pending cancel. The scanner then
-sends the owed cancels as slots and beats free up. Backpressure on the request port only slows
-the sweep. Every cancel created by the kill carries sequence 0 and the current generation, and
-decisions never clear the owed flags and pending cancels that the kill set.
+already on the port completes, and its ack releases the slot's pending cancel. The scanner sends
+the owed cancels as slots and beats free up, and backpressure on the request port only slows
+the sweep. A cancel rejected with reject (other) leaves the side live and owed, so the scanner
+sends it again.
 
-Writing 0 to KILL clears STATUS kill at once, but the kill stays in effect (STATUS kill
-draining) until no cancel is owed or pending and no slot holds a kill cancel. Decisions resume
-after that.
+Writing 0 to KILL clears STATUS kill at once. The kill stays in effect (STATUS kill draining)
+until the end of a cycle in which no side is owed, no slot holds a pending cancel and no slot's
+request is a kill cancel. Because every live side is owed while the kill is in effect, the drain
+ends only when every quote has been cancelled. Decisions resume after that.
 
 Position commands
 -----------------
@@ -1172,7 +1265,7 @@ counted.
    * - 0x138
      - 14
      - released
-     - Pending quotes sent after an ack
+     - Pending entries sent after an ack, cancels included
    * - 0x13C
      - 15
      - bad_ack
@@ -1228,6 +1321,9 @@ Where requests meet
    * - Kill and decision in one resolution cycle
      - The kill effects come last in the cycle. The decision of the first killed resolution
        (k+2) already issues and stores nothing.
+   * - Scanner and decision in one resolution cycle
+     - The decision comes first. The scanner issues no cancel for the instrument being
+       resolved.
    * - Error set and clear in one cycle
      - The bit stays set.
    * - Counter clear and event

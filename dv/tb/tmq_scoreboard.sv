@@ -48,6 +48,11 @@ package tmq_sb_pkg;
   } live_t;
 
   typedef struct packed {
+    ack_t   ack;
+    longint cycle;
+  } early_ack_t;
+
+  typedef struct packed {
     longint on;
     longint off;
     longint drained;
@@ -169,6 +174,7 @@ package tmq_sb_pkg;
     longint kill_cycle;
     int kill_epoch;
     kill_span_t kill_spans[$];
+    early_ack_t early_acks[$];
     int commit_calls;
     int load_calls;
     longint last_request_cycle;
@@ -224,6 +230,7 @@ package tmq_sb_pkg;
       kill_cycle = NEVER;
       kill_epoch = 0;
       kill_spans.delete();
+      early_acks.delete();
       commit_calls = 0;
       load_calls = 0;
       last_request_cycle = NEVER;
@@ -439,6 +446,7 @@ package tmq_sb_pkg;
 
     function void advance(longint cycle);
       if (cycle > now) now = cycle;
+      expire_acks(cycle, 1'b0);
       while (unfinished.size() > 0 && unfinished[0].cycle < cycle) begin
         settle(unfinished.pop_front());
       end
@@ -783,39 +791,73 @@ package tmq_sb_pkg;
       outstanding[slot] = '{valid: 1'b1, request: request_beat, cycle: cycle};
       in_flight[instrument][request_beat.side] = slot;
       last_request_cycle = cycle;
+
+      // Take an ack that arrived in this cycle or the one before
+      for (int k = 0; k < early_acks.size(); k++) begin
+        if (early_acks[k].ack.slot == request_beat.slot && acks_request(
+                early_acks[k].ack, slot
+            )) begin
+          apply_ack(early_acks[k].ack, early_acks[k].cycle);
+          early_acks.delete(k);
+          break;
+        end
+      end
       if (count_requests % 1000 == 0) begin
         $display("%s: %0d requests, %0d checked, %0d errors", name, count_requests, count_matched,
                  errors);
       end
     endfunction
 
+    // An ack may handshake one cycle before its request's beat, so an ack that matches no
+    // request waits a cycle before it counts as bad.
     function void ack(ack_t ack_beat, longint cycle);
-      int   slot;
-      req_t request_beat;
-      int   instrument;
+      int slot;
       advance(cycle);
       count_acks++;
       slot = int'(ack_beat.slot);
-      if (!outstanding[slot].valid || outstanding[slot].request.instrument != ack_beat.instrument
-          || outstanding[slot].request.side != ack_beat.side) begin
-        count_bad_ack++;
-        if (verbose > 0)
-          $display("%s: cycle %0d ack slot %0d fails the slot check", name, cycle, slot);
-        return;
+      if (acks_request(ack_beat, slot)) apply_ack(ack_beat, cycle);
+      else early_acks.push_back('{ack: ack_beat, cycle: cycle});
+    endfunction
+
+    function logic acks_request(ack_t ack_beat, int slot);
+      return outstanding[slot].valid && outstanding[slot].request.instrument == ack_beat.instrument
+          && outstanding[slot].request.side == ack_beat.side;
+    endfunction
+
+    // Count waiting acks as bad once no request can match them any more
+    function void expire_acks(longint cycle, logic all);
+      for (int k = early_acks.size() - 1; k >= 0; k--) begin
+        if (all || early_acks[k].cycle < cycle - 1) begin
+          count_bad_ack++;
+          if (verbose > 0) begin
+            $display("%s: cycle %0d ack slot %0d fails the slot check", name, early_acks[k].cycle,
+                     early_acks[k].ack.slot);
+          end
+          early_acks.delete(k);
+        end
       end
+    endfunction
+
+    function void apply_ack(ack_t ack_beat, longint cycle);
+      int   slot;
+      req_t request_beat;
+      int   instrument;
+      slot = int'(ack_beat.slot);
+      request_beat = outstanding[slot].request;
+      instrument = int'(request_beat.instrument);
 
       // Apply the ack to the live quote
-      request_beat = outstanding[slot].request;
-      instrument   = int'(request_beat.instrument);
       case (ack_beat.status)
         ACK_ACCEPTED: begin
-          if (request_beat.kind == REQ_CANCEL) live[instrument][request_beat.side].live = 1'b0;
-          else
+          if (request_beat.kind == REQ_CANCEL) begin
+            live[instrument][request_beat.side].live = 1'b0;
+          end else begin
             live[instrument][request_beat.side] = '{
                 1'b1,
                 request_beat.price,
                 request_beat.quantity
             };
+          end
         end
         ACK_REJECT_UNKNOWN: live[instrument][request_beat.side].live = 1'b0;
         default: ;
@@ -965,6 +1007,7 @@ package tmq_sb_pkg;
 
     // Expected counter value, or -1 where the scoreboard cannot predict it
     function longint expected_counter(int index);
+      expire_acks(now, 1'b1);
       case (index)
         0: return count_books;
         1: return count_gap;
@@ -997,6 +1040,7 @@ package tmq_sb_pkg;
 
     function int report();
       advance(now + 1);
+      expire_acks(now, 1'b1);
       $display("%s: %0d updates (%0d stale, %0d gaps), %0d requests (%0d checked)", name,
                count_books, count_stale, count_gap, count_requests, count_matched);
       $display("%s: %0d acks (%0d bad), %0d fills, %0d errors", name, count_acks, count_bad_ack,
