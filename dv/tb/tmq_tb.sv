@@ -906,6 +906,7 @@ module tmq_tb;
   `TMQ_TEST("random_single", test_random_single)
   `TMQ_TEST("random_harsh", test_random_harsh)
   `TMQ_TEST("random_harsh_hot", test_random_harsh_hot)
+  `TMQ_TEST("random_kill", test_random_kill)
 
   `undef TMQ_TEST
 
