@@ -1,0 +1,61 @@
+# Synthesis of the quote engine
+
+set top $env(SYNTH_TOP)
+set out $env(SYNTH_OUT)
+set units {u_reset_sync u_ingress u_recip u_fairvalue u_inventory u_constraint u_decision u_config}
+
+# Read the libraries, macros last
+foreach lib $env(SYNTH_LIBS) {
+  read_liberty $lib
+}
+set_dont_use $env(SYNTH_DONT_USE)
+set_thread_count $env(SYNTH_THREADS)
+
+# Read the file list
+set list_file [open $env(SYNTH_RTL_F)]
+set sources {}
+foreach line [split [read $list_file] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && ![string match "//*" $line]} {
+    lappend sources $line
+  }
+}
+close $list_file
+read_rtl -top $top {*}$sources
+
+# Build for the constraints
+set_reset_inputs rst_ni
+set_design_rules -same_polarity
+read_sdc $env(SYNTH_SDC)
+synthesize
+
+# Write the netlist and reports
+write_netlist $out/$top.v
+report_results > $out/results.txt
+report_cell_usage > $out/cells.txt
+report_design_area > $out/area.txt
+report_estimate -path_count 4 > $out/estimate.txt
+report_checks -path_count 20 -format end > $out/endpoints.txt
+
+# Report the worst path into each unit, registers and macro pins alike
+set ends [all_registers -data_pins]
+foreach macro [get_cells -quiet -hierarchical -filter "is_macro == true" *] {
+  lappend ends {*}[get_pins -quiet -of_objects $macro -filter "direction == input"]
+}
+set paths_file $out/unit_paths.txt
+set summary_file $out/unit_summary.txt
+report_checks -path_count 1 > $paths_file
+report_checks -path_count 1 -format end > $summary_file
+foreach unit $units {
+  set unit_ends {}
+  foreach pin $ends {
+    if {[string match "$unit.*" [get_full_name $pin]]} {
+      lappend unit_ends $pin
+    }
+  }
+  puts "synth: $unit has [llength $unit_ends] timing ends"
+  if {[llength $unit_ends] > 0} {
+    report_checks -path_count 1 -to $unit_ends >> $paths_file
+    report_checks -path_count 1 -format end -to $unit_ends >> $summary_file
+  }
+}

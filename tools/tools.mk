@@ -1,0 +1,30 @@
+# Team tool command lines
+
+# Simulator
+SIM := poppy sim
+SIM_RUN = $(SIM) --cache $(BUILD)/sim-cache --timescale 1ns/1ps
+
+# Top-level testbench runs, words {test} and {seed} filled per run
+export TMQ_SIM = $(SIM_RUN) --top $(TB_TOP) -f $(RTL_F) -f $(MACROS_F) -f $(TB_F)
+export TMQ_SIM_ARGS = --seed {seed}
+export TMQ_SIM_RANDOM_ARGS = --two-state=random:{seed} --two-state-module $(TOP)
+
+# Synthesis
+GATESYN := gatesyn
+THREADS ?= $(shell nproc)
+MACRO_MODELS = $(shell grep -v '^//' $(MACROS_F))
+
+ELAB_RUN = $(GATESYN) --run-record $(BUILD)/elab/run.json lint --top $(TOP) \
+  --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) -f $(RTL_F)
+
+SYNTH_RUN = SYNTH_TOP=$(TOP) SYNTH_RTL_F=$(RTL_F) SYNTH_SDC=$(SDC_FILE) SYNTH_OUT=$(BUILD)/synth \
+  SYNTH_LIBS="$(WC_LIB_FILES) $(MACRO_LIB_FILES)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
+  SYNTH_THREADS=$(THREADS) $(GATESYN) --run-record $(BUILD)/synth/run.json tools/synth.tcl
+
+# Check that the team's tools are on PATH, since no package installs them
+.PHONY: tools-check
+tools-check:
+	@for tool in poppy gatesyn; do \
+	  command -v $$tool >/dev/null || { echo "tools-check: $$tool not found"; exit 1; }; \
+	done
+	@echo "tools-check: team tools found"
