@@ -1,0 +1,124 @@
+# Tamarack-MMQG build
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+BUILD ?= build
+PYTHON ?= python3
+
+RTL_F := rtl/tmq.f
+MACROS_F := rtl/macros.f
+TB_F := dv/tb.f
+TOP := tmq_top
+TB_TOP := tmq_tb
+RECIP_TB_TOP := tmq_recip_tb
+RECIP_SOURCES := rtl/tmq_pkg.sv rtl/tmq_recip_coeff_pkg.sv rtl/tmq_recip.sv dv/unit/tmq_recip_tb.sv
+
+VERILATOR ?= verilator
+SLANG ?= slang
+SBY ?= sby
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --timing --quiet --timescale 1ns/1ps lint/verilator.vlt
+SLANG_LINT := $(SLANG) --quiet --timescale 1ns/1ps
+
+# ASAP7 platform of the stock flow, slow corner
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+WC_LIB_FILES := $(addprefix $(LIB_DIR)/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+MACRO_NAMES = $(basename $(notdir $(shell grep -v "^//" $(MACROS_F))))
+MACRO_LIB_FILES = $(foreach name,$(MACRO_NAMES),$(LIB_DIR)/$(name).lib)
+DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SDC_FILE := syn/tmq.sdc
+
+include tools/tools.mk
+
+.PHONY: all lint unit test elab synth coverage formal mutants clean
+
+all: lint test elab
+
+lint:
+	@echo "lint: $(TOP)"
+	$(VERILATOR_LINT) --top-module $(TOP) -f $(RTL_F) -f $(MACROS_F)
+	$(SLANG_LINT) --top $(TOP) -f $(RTL_F) -f $(MACROS_F)
+	@echo "lint: $(RECIP_TB_TOP)"
+	$(VERILATOR_LINT) --top-module $(RECIP_TB_TOP) $(RECIP_SOURCES)
+	$(SLANG_LINT) --top $(RECIP_TB_TOP) $(RECIP_SOURCES)
+	@echo "lint: $(TB_TOP)"
+	$(VERILATOR_LINT) --top-module $(TB_TOP) -f $(RTL_F) -f $(MACROS_F) -f $(TB_F)
+	$(SLANG_LINT) --top $(TB_TOP) -f $(RTL_F) -f $(MACROS_F) -f $(TB_F)
+	@echo "lint: 3 builds clean"
+
+unit:
+	@mkdir -p $(BUILD)/test
+	@echo "test: $(RECIP_TB_TOP) exhaustive sweep"
+	@log=$(BUILD)/test/$(RECIP_TB_TOP).log; \
+	  $(SIM_RUN) --top $(RECIP_TB_TOP) $(RECIP_SOURCES) 2>&1 | tee $$log && status=0 || status=1; \
+	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1 || true); \
+	  read unit_pass _ unit_fail _ <<< "$${summary//,/}"; \
+	  if [ -z "$$summary" ] || [ "$$status" -ne 0 ]; then unit_pass=$${unit_pass:-0}; unit_fail=$$(( $${unit_fail:-0} + 1 )); fi; \
+	  echo "$$unit_pass $$unit_fail" > $(BUILD)/test/unit.count; \
+	  [ "$$unit_fail" -eq 0 ]
+
+# Sum the unit test and the top-level list into one closing line
+test:
+	@rm -f $(BUILD)/test/summary.txt
+	@$(MAKE) --no-print-directory unit || true
+	@echo "test: top-level list"
+	@$(PYTHON) dv/run_tests.py 2>&1 | tee $(BUILD)/test/top.log || true
+	@read unit_pass unit_fail < $(BUILD)/test/unit.count; \
+	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/test/top.log | tail -n 1 || true); \
+	  if [ -z "$$summary" ]; then echo "test: top-level list gave no result"; summary="0 passed, 1 failed"; fi; \
+	  read top_pass _ top_fail _ <<< "$${summary//,/}"; \
+	  passed=$$((unit_pass + top_pass)); failed=$$((unit_fail + top_fail)); \
+	  echo "$$passed passed, $$failed failed" | tee $(BUILD)/test/summary.txt; \
+	  [ "$$failed" -eq 0 ]
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: $(TOP) with the chip rules, no latches"
+	$(ELAB_RUN) 2>&1 | tee $(BUILD)/elab/elab.log
+	$(PYTHON) tools/hooks/run_record.py $(BUILD)/elab/run.json
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	@echo "synth: $(TOP) at the slow corner, 575 MHz"
+	$(SYNTH_RUN) 2>&1 | tee $(BUILD)/synth/synth.log
+	$(PYTHON) tools/hooks/run_record.py $(BUILD)/synth/run.json
+	@echo "synth: reports in $(BUILD)/synth"
+
+# Build the C++ unoptimized, because the tests inline into one coroutine that gcc takes over
+# half an hour to optimize
+coverage:
+	@mkdir -p $(BUILD)/coverage
+	@echo "coverage: build $(TB_TOP) with line and branch coverage"
+	$(VERILATOR) --binary -CFLAGS -O0 --timing --assert --coverage-line --coverage-user --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	  -Wno-fatal lint/verilator.vlt --top-module $(TB_TOP) \
+	  -f $(RTL_F) -f $(MACROS_F) -f $(TB_F) \
+	  --Mdir $(BUILD)/coverage/obj -o V$(TB_TOP) -j 0
+	rm -f $(BUILD)/coverage/*.dat
+	@status=0; \
+	  TMQ_SIM="$(BUILD)/coverage/obj/V$(TB_TOP)" TMQ_SIM_RANDOM_ARGS= TMQ_TEST_DIR=$(BUILD)/coverage/logs \
+	  TMQ_SIM_ARGS="+verilator+seed+{seed} +verilator+rand+reset+2 +verilator+coverage+file+$(BUILD)/coverage/{test}_{seed}.dat" \
+	  $(PYTHON) dv/run_tests.py || status=1; \
+	  verilator_coverage --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/*.dat; \
+	  verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/*.dat > /dev/null; \
+	  $(PYTHON) scripts/coverage.py $(BUILD)/coverage/coverage.info | tee $(BUILD)/coverage/summary.txt || status=1; \
+	  exit $$status
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@for job in formal/*/*.sby; do \
+	  name=$$(basename $$job .sby); \
+	  echo "formal: $$name"; \
+	  (cd $$(dirname $$job) && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby) || exit 1; \
+	done
+
+mutants:
+	$(PYTHON) scripts/mutants.py run
+
+clean:
+	rm -rf $(BUILD)

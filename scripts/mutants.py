@@ -1,0 +1,382 @@
+#!/usr/bin/env python3
+"""Mutation table and runs."""
+
+import argparse
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor, as_completed
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "table.csv"
+UNITS = ["ingress", "recip", "fairvalue", "inventory", "constraint", "decision", "config"]
+UNIT_TEST = "tmq_recip_tb"
+COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
+HEADER = [
+    "# Deliberate one-line faults for mutation testing. Each one is planted only in a",
+    "# copy of the RTL under build/mutants and is never applied to rtl/. Rows are added",
+    "# by 'scripts/mutants.py draw'; a row is removed only when its line is gone or it",
+    "# does not build.",
+]
+
+# Faults in the order they are tried, each with its class hint
+FAULTS = [
+    (" == ", " != ", "control"),
+    (" != ", " == ", "control"),
+    (" && ", " || ", "control"),
+    (" || ", " && ", "control"),
+    ("1'b0", "1'b1", "control"),
+    ("1'b1", "1'b0", "control"),
+    ("!", "", "control"),
+    (" < ", " <= ", "data"),
+    (" <= ", " < ", "data"),
+    (" > ", " >= ", "data"),
+    (" >= ", " > ", "data"),
+    (" + ", " - ", "data"),
+    (" - ", " + ", "data"),
+    (" & ", " | ", "data"),
+    (" | ", " & ", "data"),
+    ("'0", "'1", "data"),
+    ("'1", "'0", "data"),
+    ("~", "", "data"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|enable|kill|busy|stale|gap|live|owed|pending|refresh|full|empty"
+    r"|push|pop|init|seen|commit|guard|flag|fair|pull|free|sent|hold|drop|select"
+)
+SKIP_START = re.compile(
+    r"\s*(module|endmodule|input|output|inout|logic|wire|reg|bit|int|integer|localparam"
+    r"|parameter|typedef|import|function|endfunction|task|genvar|for|case|unique|priority"
+    r"|default:|end|begin)\b|\s*`"
+)
+RESET_BRANCH = re.compile(r"if\s*\(\s*!\s*rst_n\w*\s*\)")
+ASSERTION = re.compile(r"assert|assume|cover|property|\$|##|\|->|\|=>|disable iff")
+
+
+def unit_of(path: Path) -> str | None:
+    for unit in UNITS:
+        if path.name.startswith(f"tmq_{unit}") and "coeff" not in path.name:
+            return unit
+    return None
+
+
+def mask(text: str) -> str:
+    """Blank out part-selects and strings so that no fault lands in them."""
+    text = re.sub(r'"[^"]*"', lambda m: " " * len(m.group()), text)
+    return re.sub(r"\[[^\[\]]*:[^\[\]]*\]", lambda m: " " * len(m.group()), text)
+
+
+def region(code: str) -> tuple[int, int, bool] | None:
+    """Return the span of the line that holds an expression, and whether it is a condition."""
+    match = re.match(r"\s*(?:end\s+)?(?:else\s+)?if\s*\(", code)
+    if match:
+        depth = 1
+        for index in range(match.end(), len(code)):
+            depth += {"(": 1, ")": -1}.get(code[index], 0)
+            if depth == 0:
+                return match.end(), index, True
+        return match.end(), len(code), True
+    if SKIP_START.match(code):
+        return None
+    match = re.search(r"<=|(?<![=!<>])=(?!=)", code)
+    if match:
+        return match.end(), len(code), "?" in code[match.end():]
+    return None
+
+
+def candidates(path: Path) -> dict[int, tuple[str, int, int, bool]]:
+    """Lines of one file that can take a fault, with their expression spans."""
+    result = {}
+    in_block_comment = False
+    conditional_depth = 0
+    depth = 0
+    reset_depth = None
+    previous = ""
+    for number, line in enumerate(path.read_text(encoding="utf-8").splitlines(), 1):
+        code = line
+        if in_block_comment:
+            if "*/" not in code:
+                continue
+            in_block_comment = False
+            code = " " * (code.index("*/") + 2) + code[code.index("*/") + 2:]
+        if "/*" in code:
+            in_block_comment = "*/" not in code[code.index("/*"):]
+            code = code[: code.index("/*")]
+        code = code.split("//")[0]
+        stripped = code.strip()
+
+        # Skip preprocessor guards, which hold assertions and models
+        if re.match(r"`if(n)?def", stripped):
+            conditional_depth += 1
+        elif stripped.startswith("`endif"):
+            conditional_depth = max(0, conditional_depth - 1)
+
+        # Skip reset branches, whose faults only move the start state
+        in_reset = reset_depth is not None
+        if RESET_BRANCH.search(code):
+            in_reset = True
+            reset_depth = depth
+        for keyword in re.findall(r"\b(begin|end)\b", code):
+            depth += 1 if keyword == "begin" else -1
+            if reset_depth is not None and depth <= reset_depth and keyword == "end":
+                reset_depth = None
+        if RESET_BRANCH.search(code) and not re.search(r"\bbegin\b", code):
+            reset_depth = None
+
+        # Skip the blanket default at the top of a combinational block
+        blanket = "always_comb" in previous and re.fullmatch(r"[\w.]+ = '[01];", stripped)
+        if stripped:
+            previous = stripped
+        if in_reset or blanket or conditional_depth or not stripped or ASSERTION.search(code):
+            continue
+
+        span = region(code)
+        if span:
+            result[number] = (mask(code), *span)
+    return result
+
+
+def faults_for(masked: str, start: int, end: int) -> list[tuple[int, str, str, str]]:
+    found = []
+    for old, new, kind in FAULTS:
+        if old in ("!", "~"):
+            pattern = re.escape(old) + r"(?=[\w(])"
+        elif old in ("'0", "'1"):
+            pattern = r"(?<![\w'])" + old + r"\b"
+        else:
+            pattern = re.escape(old)
+        match = re.compile(pattern).search(masked, start, end)
+        if match:
+            found.append((match.start(), old, new, kind))
+    return found
+
+
+def read_table() -> list[dict]:
+    if not TABLE.exists():
+        return []
+    with TABLE.open(encoding="utf-8", newline="") as handle:
+        rows = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(rows))
+
+
+def write_table(rows: list[dict]) -> None:
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", encoding="utf-8", newline="") as handle:
+        handle.write("\n".join(HEADER) + "\n")
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args: argparse.Namespace) -> int:
+    rows = read_table()
+    taken = {(row["file"], int(row["line"])) for row in rows}
+    tests = dict(item.split("=", 1) for item in args.test)
+    tests.setdefault("recip", UNIT_TEST)
+
+    # Gather every line of the units and shuffle them once
+    spans = {}
+    for path in sorted((ROOT / "rtl").glob("tmq_*.sv")):
+        if unit_of(path):
+            relative = path.relative_to(ROOT).as_posix()
+            for number, span in candidates(path).items():
+                spans[(relative, number)] = span
+    lines = []
+    for path in sorted((ROOT / "rtl").glob("tmq_*.sv")):
+        if unit_of(path):
+            count = len(path.read_text(encoding="utf-8").splitlines())
+            relative = path.relative_to(ROOT).as_posix()
+            lines += [f"{relative}:{number}" for number in range(1, count + 1)]
+    source = Path(args.build) / "mutants" / "random-source"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes(random.Random(args.seed).randbytes(1 << 20))
+    shuffled = subprocess.run(
+        ["shuf", f"--random-source={source}"],
+        input="\n".join(lines) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    ).stdout.split()
+    print(f"draw: {len(lines)} lines shuffled, {len(spans)} can take a fault")
+
+    # Keep lines with a fault until each class has its half
+    chooser = random.Random(args.seed)
+    want = {"control": args.count // 2, "data": args.count - args.count // 2}
+    have = {kind: sum(row["class"] == kind for row in rows) for kind in want}
+    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    for entry in shuffled:
+        if all(have[kind] >= want[kind] for kind in want):
+            break
+        file, number = entry.rsplit(":", 1)
+        key = (file, int(number))
+        if key in taken or key not in spans:
+            continue
+        masked, start, end, condition = spans[key]
+        found = faults_for(masked, start, end)
+        if not found:
+            continue
+        index, old, new, kind = chooser.choice(found)
+        if condition or CONTROL_WORDS.search(masked[start:end]):
+            kind = "control"
+        if have[kind] >= want[kind]:
+            continue
+        text = (ROOT / file).read_text(encoding="utf-8").splitlines()[key[1] - 1]
+        unit = unit_of(ROOT / file)
+        rows.append(
+            {
+                "id": str(next_id),
+                "unit": unit,
+                "class": kind,
+                "file": file,
+                "line": number,
+                "old": text.strip(),
+                "new": (text[:index] + new + text[index + len(old):]).strip(),
+                "test": tests.get(unit, ""),
+                "waiver": "",
+            }
+        )
+        print(f"draw: {next_id} {unit} {kind} {file}:{number}: '{old.strip()}' -> '{new.strip()}'")
+        taken.add(key)
+        have[kind] += 1
+        next_id += 1
+    write_table(rows)
+    print(f"draw: {len(rows)} rows in {TABLE.relative_to(ROOT)}")
+    return 0
+
+
+def run_test(test: str, copy: Path, handle) -> str:
+    """Run one test in a copy of the tree and say whether it passed."""
+    if not test:
+        return "no test"
+    if test == UNIT_TEST:
+        command = "make --no-print-directory unit"
+    elif "TMQ_SIM" not in os.environ:
+        return "no simulator (TMQ_SIM unset, run through make)"
+    else:
+        seed = "1"
+        extra = os.environ.get("TMQ_SIM_ARGS", "").format(test=test, seed=seed)
+        command = f"{os.environ['TMQ_SIM']} +TEST={test} +SEED={seed} {extra}"
+    start = handle.tell()
+    try:
+        result = subprocess.run(
+            command, shell=True, cwd=copy, stdout=handle, stderr=subprocess.STDOUT,
+            timeout=1800, check=False,
+        )
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    handle.flush()
+    with open(handle.name, encoding="utf-8", errors="replace") as log:
+        log.seek(start)
+        output = log.read()
+    if result.returncode or "PASSED" not in output or "FAILED" in output:
+        return "failed"
+    return "passed"
+
+
+def copy_tree(copy: Path) -> None:
+    shutil.rmtree(copy, ignore_errors=True)
+    for name in ("rtl", "dv", "lint", "tools", "Makefile"):
+        if (ROOT / name).is_dir():
+            shutil.copytree(ROOT / name, copy / name)
+        elif (ROOT / name).exists():
+            shutil.copy2(ROOT / name, copy / name)
+
+
+def run_baseline(test: str, build: Path) -> str:
+    """Run a test on an unchanged copy, which it must pass for its mutants to count."""
+    copy = build / "mutants" / f"baseline-{test or 'none'}"
+    copy_tree(copy)
+    with (copy / "baseline.log").open("w", encoding="utf-8") as handle:
+        return run_test(test, copy, handle)
+
+
+def run_one(row: dict, build: Path) -> str:
+    """Plant one fault in a copy of the tree and run its test there."""
+    copy = build / "mutants" / row["id"]
+    copy_tree(copy)
+
+    # Find the line, which must still read as drawn
+    target = copy / row["file"]
+    lines = target.read_text(encoding="utf-8").splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return "line gone"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(lines), encoding="utf-8")
+
+    # Check that the mutant builds, then run the test that should catch it
+    with (copy / "mutant.log").open("w", encoding="utf-8") as handle:
+        built = subprocess.run(
+            "slang --quiet --top tmq_top -f rtl/tmq.f -f rtl/macros.f",
+            shell=True, cwd=copy, stdout=handle, stderr=subprocess.STDOUT, check=False,
+        )
+        if built.returncode:
+            return "no build"
+        outcome = run_test(row["test"], copy, handle)
+    return {"failed": "killed", "passed": "survived", "timeout": "killed (timeout)"}.get(
+        outcome, outcome
+    )
+
+
+def run(args: argparse.Namespace) -> int:
+    rows = read_table()
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    if not rows:
+        print("mutants: no rows to run")
+        print("0 passed, 1 failed")
+        return 1
+    print(f"mutants: {len(rows)} rows, {args.jobs} at a time", flush=True)
+    passed = failed = 0
+    build = Path(args.build).resolve()
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # Run each test once on the unchanged RTL
+        tests = sorted({row["test"] for row in rows})
+        baseline = dict(zip(tests, pool.map(lambda test: run_baseline(test, build), tests)))
+        for test, outcome in baseline.items():
+            print(f"baseline {test or '(none)'}: {outcome}", flush=True)
+
+        # Plant each fault whose test passes unchanged
+        good_rows = [row for row in rows if baseline[row["test"]] == "passed"]
+        for row in rows:
+            if row not in good_rows:
+                failed += 1
+                print(f"mutant {row['id']} {row['unit']}: its test does not pass unchanged", flush=True)
+        outcomes = {pool.submit(run_one, row, build): row for row in good_rows}
+        for future in as_completed(outcomes):
+            row = outcomes[future]
+            outcome = future.result()
+            waived = outcome == "survived" and bool(row["waiver"])
+            good = outcome.startswith("killed") or waived
+            passed += good
+            failed += not good
+            note = f" (waived: {row['waiver']})" if waived else ""
+            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {outcome}{note}", flush=True)
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+def main() -> int:
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default=str(ROOT / "build"))
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw", help="add rows to the table")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", type=int, default=575)
+    draw_parser.add_argument("--test", action="append", default=[], metavar="UNIT=TEST")
+    run_parser = commands.add_parser("run", help="run mutants against their tests")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

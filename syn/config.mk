@@ -1,0 +1,26 @@
+# Tamarack-MMQG on the ASAP7 platform of the stock flow
+
+export DESIGN_NAME = tmq_top
+export DESIGN_NICKNAME = tmq
+export PLATFORM = asap7
+
+TMQ_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export VERILOG_FILES = $(addprefix $(TMQ_HOME)/,$(shell grep -v '^//' $(TMQ_HOME)/rtl/tmq.f))
+export SDC_FILE = $(TMQ_HOME)/syn/tmq.sdc
+export SYNTH_HDL_FRONTEND = slang
+
+# Macros that the RAM wrappers instantiate
+MACRO_NAMES = $(basename $(notdir $(shell grep -v '^//' $(TMQ_HOME)/rtl/macros.f)))
+export ADDITIONAL_LEFS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(name).lef)
+export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners, timed at the slow one
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
