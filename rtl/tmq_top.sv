@@ -297,4 +297,18 @@ module tmq_top
   assign s_axi_arready = axi_arready && rst_sync_n;
   assign s_axi_rvalid  = axi_rvalid && rst_sync_n;
 
+  // Request beat held until taken
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+    req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
+  else $error("tmq_top: request beat changed before its handshake");
+
+  // Book port never closes after initialization
+  assert property (@(posedge clk) disable iff (!rst_sync_n) book_ready_o |=> book_ready_o)
+  else $error("tmq_top: book ready dropped after initialization");
+
+  // Ack port closed during initialization
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+    $rose(ack_ready_o) |-> !init_active)
+  else $error("tmq_top: ack port opened during initialization");
+
 endmodule
