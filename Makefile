@@ -109,12 +109,15 @@ coverage:
 	  $(PYTHON) scripts/coverage.py $(BUILD)/coverage/coverage.info | tee $(BUILD)/coverage/summary.txt || status=1; \
 	  exit $$status
 
+# The wider proofs take longer than CI allows: FORMAL_TASKS="prove prove_wide cover" runs them
+FORMAL_TASKS ?= prove cover
+
 formal:
 	@mkdir -p $(BUILD)/formal
 	@for job in formal/*/*.sby; do \
 	  name=$$(basename $$job .sby); \
 	  echo "formal: $$name"; \
-	  (cd $$(dirname $$job) && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby) || exit 1; \
+	  (cd $$(dirname $$job) && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby $(FORMAL_TASKS)) || exit 1; \
 	done
 
 mutants:
