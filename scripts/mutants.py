@@ -320,9 +320,8 @@ def run_one(row: dict, build: Path) -> str:
         if built.returncode:
             return "no build"
         outcome = run_test(row["test"], copy, handle)
-    return {"failed": "killed", "passed": "survived", "timeout": "killed (timeout)"}.get(
-        outcome, outcome
-    )
+    # A wall-clock time-out is no kill; the testbench's own cycle watchdog fails the test instead
+    return {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
 
 
 def run(args: argparse.Namespace) -> int:
