@@ -27,7 +27,7 @@ read_rtl -top $top {*}$sources
 set_reset_inputs rst_ni
 set_design_rules -same_polarity
 read_sdc $env(SYNTH_SDC)
-synthesize
+synthesize {*}[expr {[info exists env(SYNTH_OPTIONS)] ? $env(SYNTH_OPTIONS) : ""}]
 
 # Write the netlist and reports
 write_netlist $out/$top.v
