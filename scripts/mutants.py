@@ -18,7 +18,7 @@ UNITS = ["ingress", "recip", "fairvalue", "inventory", "constraint", "decision",
 UNIT_TEST = "tmq_recip_tb"
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
 HEADER = [
-    "# Deliberate one-line faults for mutation testing. Each one is planted only in a",
+    "# Deliberate test bugs: one-line faults for mutation testing. Each one is planted only in a",
     "# copy of the RTL under build/mutants and is never applied to rtl/. Rows are added",
     "# by 'scripts/mutants.py draw'; a row is removed only when its line is gone or it",
     "# does not build.",
