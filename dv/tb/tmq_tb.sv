@@ -908,6 +908,9 @@ module tmq_tb;
   `TMQ_TEST("random_harsh_hot", test_random_harsh_hot)
   `TMQ_TEST("random_kill", test_random_kill)
 
+  `include "tmq_tests_decision.svh"
+  `include "tmq_tests_units.svh"
+
   `undef TMQ_TEST
 
   // Run the selected test
