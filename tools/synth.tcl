@@ -27,7 +27,10 @@ read_rtl -top $top {*}$sources
 set_reset_inputs rst_ni
 set_design_rules -same_polarity
 read_sdc $env(SYNTH_SDC)
-synthesize {*}[expr {[info exists env(SYNTH_OPTIONS)] ? $env(SYNTH_OPTIONS) : ""}]
+# Build for speed against the SDC clock; the default balanced goal builds the wide
+# compares of the decision unit as ripple chains and misses the clock
+set options [expr {[info exists env(SYNTH_OPTIONS)] ? $env(SYNTH_OPTIONS) : "-goal speed"}]
+synthesize {*}$options
 
 # Write the netlist and reports
 write_netlist $out/$top.v
