@@ -1,0 +1,1010 @@
+Tamarack-MMQG design
+====================
+
+The engine is one fixed-latency pipeline on one clock (575 MHz, 1.739 ns). Every book update is
+accepted in one cycle, passes every stage exactly once and in arrival order, and leaves its
+requests in the output register at the end of cycle 22, so the first request beat of an update is
+valid in cycle 23 against a limit of 24. Nothing in the pipeline stalls. Fills, acks and the
+configuration port have short paths of their own that meet the pipeline at fixed stages, and the
+decision unit applies all of their effects at one resolution point in cycle 21.
+
+You can read this document beside the interface specification, which gives the behavior at the
+ports. This document describes how the RTL produces it.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Unit
+     - Modules
+     - State it owns
+   * - Ingress and instrument state
+     - ``tmq_ingress``
+     - Sequence RAM, initialization sweep
+   * - Reciprocal
+     - ``tmq_recip``, ``tmq_recip_coeff_pkg``
+     - Coefficient table (generated constant)
+   * - Fair value
+     - ``tmq_fairvalue``, ``tmq_lzc``
+     - None beyond its pipeline
+   * - Inventory and skew
+     - ``tmq_inventory``, ``tmq_inventory_fill``
+     - Position RAMs A and B
+   * - Tick and constraint
+     - ``tmq_constraint``
+     - None beyond its pipeline
+   * - Quote decision and throttle
+     - ``tmq_decision`` and ``tmq_decision_*``
+     - Slots, live-quote RAMs, token RAM, global bucket, per-side flags
+   * - Configuration and commit
+     - ``tmq_config`` and ``tmq_config_*``
+     - Registers, counters, configuration slices, bank select, staged bits, generation, kill
+
+Shared pieces are the package ``tmq_pkg`` (one configuration struct, the port records, the record
+slices and the bundles between units), the RAM wrappers ``tmq_ram_1r1w`` and ``tmq_ram_1rw``, the
+reset synchronizer ``tmq_reset_sync``, the skid buffer ``tmq_skid`` and the FIFO ``tmq_fifo``. The
+top level ``tmq_top`` only connects the units, and gates every port handshake with the synchronized
+reset level.
+
+Every unit reads its configuration slice through a read port of ``tmq_config`` with the address
+{bank, instrument}, at the stage that first needs it. The bank is the instrument's bank select
+sampled by the ingress in stage 1, so one update reads one record in every unit.
+
+Pipeline
+--------
+
+Stage *k* is the logic between the registers at the end of cycles *k* - 1 and *k*, with cycle 0
+the book handshake. Each stage holds at most one 16 x 16 multiply (1.5 ns at the slow corner) or
+one 32-bit add (1.1 ns) plus selection. The estimates are those of the unit sections below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 56 16
+
+   * - Stage
+     - Unit
+     - Work
+     - Estimate
+   * - 0
+     - ingress
+     - input register
+     - 0.1 ns
+   * - 1
+     - ingress
+     - sequence RAM read, bank select and generation sampled, ``upd_t`` out
+     - 0.5 ns
+   * - 2
+     - ingress
+     - forwarding, two 32-bit sequence differences
+     - 0.8 ns
+   * - 2
+     - fair value
+     - presence, spread, level sums, fair-value slice read
+     - 1.1 ns
+   * - 2
+     - inventory
+     - position RAM B read (snapshot), inventory slice read
+     - 0.3 ns
+   * - 3
+     - ingress
+     - stale and gap verdict, sequence RAM write, ``verdict_t`` out
+     - 0.4 ns
+   * - 3
+     - fair value
+     - source select, leading-zero count, shift of denominator and numerator
+     - 1.0 ns
+   * - 3
+     - inventory
+     - \|P\| and the size caps
+     - 1.3 ns
+   * - 4 to 7
+     - reciprocal
+     - table read and c2 times d, subtract from c1, times d, subtract from c0
+     - 1.1 ns
+   * - 4 and 5
+     - fair value
+     - X = spread times normalized numerator, two stages
+     - 1.1 ns
+   * - 4 to 9
+     - inventory
+     - skew and widening products, reduce-only and size caps, half-spread, lot rounding
+     - 1.5 ns
+   * - 8 and 9
+     - fair value
+     - X times the reciprocal, clamp, ``fv_t`` out
+     - 1.1 ns
+   * - 10
+     - inventory
+     - reservation price, side enables
+     - 1.2 ns
+   * - 11
+     - inventory
+     - raw bid floor and raw ask ceiling, ``inv_t`` out
+     - 1.4 ns
+   * - 12
+     - constraint
+     - constraint slice read, minimum spread, post-only clamp
+     - 1.3 ns
+   * - 13
+     - constraint
+     - band select by parallel edge compares, collar bounds
+     - 1.4 ns
+   * - 14 to 17
+     - constraint
+     - price times M (two stages), quotient times tick (two stages), exact correction
+     - 1.5 ns
+   * - 18
+     - constraint
+     - range and collar checks, side enables, ``cons_t`` out
+     - 1.2 ns
+   * - 19
+     - decision
+     - live-quote and token RAM reads, slot compare, decision slice read
+     - 0.7 ns
+   * - 20
+     - decision
+     - compares against every live value the resolution can meet, bucket refill, fill window
+     - see the decision section
+   * - 21
+     - decision
+     - resolution of acks, fills, decisions and kill
+     - see the decision section
+   * - 22
+     - decision
+     - send selection into the output register
+     - 1.5 ns
+
+
+Ingress and instrument state
+----------------------------
+
+The ingress takes one book update per cycle and never stalls. Each update is registered at its
+handshake, looks up the sequence state of its instrument, and leaves the unit twice: as ``upd_o``
+at the end of cycle 1, carrying the book, the bank select of its instrument and the generation,
+and as ``verdict_o`` at the end of cycle 3, carrying the stale and gap flags. Stage 1 samples
+``bank_select_i`` and ``generation_i``, so an update handshaked in cycle *u* sees the values
+present in cycle *u* + 1.
+
+The sequence RAM holds one entry per instrument: a seen bit and the last accepted sequence
+number (1,024 x 33 bits). The difference ``seq - last`` is taken as a signed 32-bit number, so
+sequence numbers may wrap. The first update after reset is always accepted. After that an update
+with a difference of zero or less is stale and leaves the RAM unchanged, and one with a
+difference above one is accepted and flagged as a gap.
+
+Pipeline
+~~~~~~~~
+
+The delay estimates are for the slow corner. Stage 2 is the latest path found by synthesis, which
+also met a 0.9 ns clock on this unit alone. The other figures are estimated from logic depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycle
+     - Logic
+     - Registers at the end
+     - Estimate
+   * - 0
+     - *u*
+     - book loaded every cycle, qualified by the handshake in ``valid_s0``
+     - ``book_s0``, ``valid_s0``
+     - 0.1 ns
+   * - 1
+     - *u* + 1
+     - sequence RAM read address, 1,024-to-1 bank select mux, generation and the instrument
+       compare with update *u* - 2
+     - ``upd_s1`` (``upd_o``), ``older_same_s1``
+     - 0.5 ns
+   * - 2
+     - *u* + 2
+     - RAM output (0.22 ns clock to output and the row mux), bypass of update *u* - 2, and two
+       32-bit differences (against update *u* - 1 and against the older state)
+     - ``diff_prev_s2``, ``diff_older_s2``, ``older_seen_s2``, ``prev_same_s2``
+     - 0.76 ns
+   * - 3
+     - *u* + 3
+     - choice of difference, zero, sign and one detection, the stale and gap flags, the RAM write
+       and the gap event
+     - ``verdict_s3`` (``verdict_o``), ``accept_s3``
+     - 0.35 ns
+
+An accepted update writes ``{1, seq}`` at the end of cycle *u* + 3. The read of a later update
+*v* is issued in cycle *v* + 1 and sees every write that landed at the end of cycle *v* or
+earlier. The two younger updates are covered by forwarding:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Earlier update of the same instrument
+     - Where update *u* finds its state
+   * - *u* - 1
+     - The difference against its sequence number is formed in stage 2 and chosen in stage 3 if
+       *u* - 1 was accepted, which by then is a register.
+   * - *u* - 2
+     - The stage 3 register replaces the RAM output in stage 2 if *u* - 2 was accepted.
+   * - *u* - 3 and older
+     - The RAM read.
+
+A stale update in between is skipped, because it writes nothing and its accept bit is low. The
+instrument compare for *u* - 2 is made in stage 1 so that only an AND gate sits in front of the
+stage 2 subtractor.
+
+Initialization
+~~~~~~~~~~~~~~
+
+After reset is released, ``init_active_o`` stays high for 2,048 cycles while ``init_index_o``
+counts from 0 to 2,047. The ingress zeroes the sequence RAM at the indices below the instrument
+count. ``book_ready_o`` is low during reset and during the sweep, and rises in the first cycle in
+which ``init_active_o`` is low.
+
+Events
+~~~~~~
+
+``events_o.accepted`` is 1 in every cycle with a book handshake, and ``events_o.gap`` is 1 in
+stage 3 of an update flagged as a gap. Both are combinational, so you should register
+``events_o`` before summing it into the counters. Every other field is zero.
+
+RAM wrappers
+~~~~~~~~~~~~
+
+``tmq_ram_1r1w`` and ``tmq_ram_1rw`` keep arrays of up to 4,096 bits in flops. Larger arrays are
+tiled from the platform macros: the wrapper picks the macro that needs the fewest tiles (and the
+least area on a tie), places width tiles side by side, and selects among depth tiles with a mux
+after the macro outputs, driven by the row of the read registered with it. Read data is valid in
+the cycle after the read. A read and a write of one address in the same cycle return the old
+data. Synthesis reads the macros as black boxes from their Liberty files, and simulation and lint
+read the behavioral models in ``rtl/macros/``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Depth x width
+     - Type
+     - Copies
+     - Mapping
+     - Macros
+   * - Sequence state
+     - 1,024 x 33
+     - 1R1W
+     - 1
+     - ``fakeregfile_128x64``, 8 deep x 1 wide
+     - 8
+   * - Position (A and B)
+     - 1,024 x 32
+     - 1R1W
+     - 2
+     - ``fakeregfile_128x64``, 8 x 1
+     - 16
+   * - Live quote
+     - 1,024 x 128
+     - 1R1W
+     - 1
+     - ``fakeregfile_128x64``, 8 x 2
+     - 16
+   * - Token bucket
+     - 1,024 x 56
+     - 1R1W
+     - 1
+     - ``fakeregfile_128x64``, 8 x 1
+     - 8
+   * - Fair value slice
+     - 2,048 x 2
+     - 1RW
+     - 2
+     - flops (4,096 bits each)
+     - 0
+   * - Inventory slice
+     - 2,048 x 260
+     - 1RW
+     - 2
+     - ``fakeram7_2048x39``, 1 x 7
+     - 14
+   * - Constraint slice
+     - 2,048 x 390
+     - 1RW
+     - 2
+     - ``fakeram7_2048x39``, 1 x 10
+     - 20
+   * - Decision slice
+     - 2,048 x 45
+     - 1RW
+     - 2
+     - ``fakeram7_2048x39``, 1 x 2
+     - 4
+
+In all, the design places 48 ``fakeregfile_128x64`` (about 13,200 um2) and 38
+``fakeram7_2048x39`` (about 127,400 um2), by the Liberty areas. The wider configuration slices
+waste little of the 39-bit macro width (273 bits for 260, exactly 390 for 390), while the
+33-bit and 56-bit 1R1W arrays leave part of each 64-bit register file unused.
+
+
+Fair value and reciprocal
+-------------------------
+
+The fair value unit (``tmq_fairvalue``) turns the level-1 prices and the three
+levels of quantity of every update into an offset from the best bid, in Q32.16.
+It runs from stage 2 to stage 9 with one datapath for all three sources, so
+every update leaves it exactly eight cycles after ``upd_t`` and in order. The
+reciprocal unit (``tmq_recip``) sits beside it in stages 4 to 7 and returns the
+reciprocal of the normalized denominator. Nothing in either unit stalls.
+
+The source comes from the instrument's fair-value slice. The unit drives the
+slice address ``{bank, instrument}`` from ``upd_t`` in stage 2 and uses the
+returned slice in stage 3, where the numerator and denominator are selected.
+All three denominators are formed in stage 2 in parallel, so the selection is
+a multiplexer in front of the leading-zero count. The stale bit of the
+sequence verdict joins the update context in stage 4, the first stage that
+can see ``verdict_t``.
+
+Stages
+~~~~~~
+
+The delays are the arrival times of the worst path into each stage's
+registers at the slow corner, from a synthesis of the two units alone for a
+1,100 ps clock, clock-to-output included. Built for the 1,739 ps clock, the
+tool trades the spare time for area and the estimate of the layout meets the
+clock.
+
+=====  ============  ==========================================================  ==========
+Stage  Unit          Work                                                        Delay (ps)
+=====  ============  ==========================================================  ==========
+2      fair value    presence, spread with borrow, level-1 sum, bid depth,       1,085
+                     six-term depth sum, slice address
+3      fair value    source select, leading-zero count of D, shift of D and N    1,037
+4      fair value    spread times low and high halves of n17                     1,108
+4      reciprocal    table read, c2 times d                                      1,131
+5      fair value    sum of the two partial products (X)                         1,066
+5      reciprocal    (c1 << 10) minus c2 times d                                 1,001
+6      reciprocal    times d                                                     1,125
+7      reciprocal    subtract from c0, drop the half LSB                         957
+8      fair value    X times the low and high parts of R, weight times R         1,112
+9      fair value    sum of the two partial products, scale, clamp, not-fair     1,055
+=====  ============  ==========================================================  ==========
+
+Stages 6 and 7 of the fair value unit only carry X and the context while the
+reciprocal finishes.
+
+Normalization
+~~~~~~~~~~~~~
+
+The leading-zero count is the module ``tmq_lzc``, a binary tree over the
+operand padded to a power of two with a single one below it, so a zero operand
+counts its full width and no separate case is needed in the tree. The
+numerator is shifted by the same count as the denominator, and it never
+exceeds the denominator, so the top 17 bits of the shifted numerator (n17)
+are the weight N/D scaled by the normalized denominator.
+
+Clamp
+~~~~~
+
+The offset is ``min(S << 16, (S * n17 * R) >> 16)``. Comparing the 50-bit
+product with ``S << 16`` would need another wide adder after the last
+product. Instead, stage 8 forms ``n17 * R`` (17 by 17 bits) beside the long
+product. If ``n17 * R >= 2^32``, the long product is at least ``S << 16`` and
+the minimum is ``S << 16``. Otherwise it is at most ``S << 16`` and the
+minimum is the product. The two forms agree for every S, including S = 0, so
+stage 9 only selects.
+
+Coefficient fit
+~~~~~~~~~~~~~~~
+
+``scripts/gen_recip_coeff.py`` fits each of the 16 segments with a discrete
+Remez exchange over the 4,096 values of d, in exact rational arithmetic
+(Python ``fractions``), to the exact target 2^32 / (2^16 + f). It rounds the
+minimax polynomial to the integer form, searches c1 and c2 within four units
+of the rounded values, places c0 for each candidate, and keeps the candidate
+with the smallest worst error. It then checks every operand of the segment
+with integers against ``|R - 2^32 / (2^16 + f)| <= 1`` and writes
+``rtl/tmq_recip_coeff_pkg.sv``. It takes about five seconds.
+
+The evaluation form is
+
+::
+
+   R = (c0 - ((((c1 << 10) - c2 * d) * d) >> 22)) >> 1
+
+with c0 held at 2^-17, twice the resolution of R. With c0 at the resolution
+of R (``B = 23`` and no final shift) the bound cannot be met: segments 2 and 3
+stay at 1.053 and 1.047 LSB even over a search of 20 units of c1 and 10 of
+c2, and no single rounding constant before the shift suits all segments. The
+extra half-LSB step of c0 is the same convention as the thesis's approximator
+(N. Vincenti, "Approssimazione di funzioni mediante l'uso di hardware dedicato
+e progetto di sistema per il calcolo del reciproco", Università di Pisa,
+chapter 3), and it keeps the field widths at 17, 13 and 7 bits.
+
+The fitted table agrees with the thesis's coefficient table (chapter 3) in all
+16 values of c0 and in 15 of the 16 pairs of c1 and c2. Segment 5 differs by 3
+in c1 and 1 in c2, because the thesis rounds the first multiply-add to 16 bits
+and this datapath keeps it whole, which moves the best neighbour.
+
+Measured error
+~~~~~~~~~~~~~~
+
+The exhaustive sweep (``dv/unit/tmq_recip_tb.sv``) checks all 65,536 operands
+with integers, in the simulator and in Verilator, and finds no operand over
+the bound. The worst error is exactly 1 LSB at f = 0, where R is 65535 against
+65536. Without that operand the worst is 0.942 LSB (segment 1). 9,345 operands
+are over half an LSB. R lies between 32768 and 65535, so bit 16 of the
+reciprocal is always zero. The fair value unit forces R to 65536 for the mid.
+
+=======  =========  =======  =========  =======  =========  =======  =========
+Segment  Worst LSB  Segment  Worst LSB  Segment  Worst LSB  Segment  Worst LSB
+=======  =========  =======  =========  =======  =========  =======  =========
+0        1.000      4        0.800      8        0.776      12       0.685
+1        0.942      5        0.885      9        0.662      13       0.752
+2        0.802      6        0.738      10       0.754      14       0.728
+3        0.825      7        0.726      11       0.667      15       0.646
+=======  =========  =======  =========  =======  =========  =======  =========
+
+
+Inventory and skew
+------------------
+
+The inventory unit owns the positions. Fills and position commands share one fill path that
+does a read-modify-write of position RAM A, one operation per cycle, and writes the same value
+into position RAM B. RAM B has its own read port, which the pipeline uses for the snapshot, so
+the pipeline never competes with fills. Both RAMs are 1,024 x 32 bits behind the 1R1W wrapper
+and are zeroed by the initialization sweep. ``fill_ready_o`` is low in reset, during the sweep
+and in the cycle after it, and in every cycle that carries a position command.
+
+Fill path
+~~~~~~~~~
+
+A fill handshaked in cycle *f* moves through the fill path as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Fill path
+   * - *f*
+     - Handshake. RAM A is read at the fill's instrument and the operation is registered.
+   * - *f* + 1
+     - RAM A returns the old position. If the previous cycle wrote the same instrument, that
+       value is forwarded instead, because the RAM read ran alongside the write. The fill
+       quantity is added with saturation at -2^31 and 2^31-1, and the sum is written into both
+       RAMs at the end of the cycle. ``fill_evt_o`` is asserted.
+   * - *f* + 2
+     - Both RAMs hold the new position.
+
+Only the write of the previous cycle needs forwarding: a write two or more cycles earlier has
+landed before the read. Fills of +5 and +3 in consecutive cycles of one instrument therefore
+leave +8.
+
+A position command arrives as a one-cycle pulse in cycle *c*. ``fill_ready_o`` is low in that
+cycle, so a waiting fill is taken in *c* + 1 or later. A load writes its value at the end of
+*c* + 1 and emits no fill event. A read takes the forwarded RAM A value in *c* + 1 and
+``pos_read_valid_o`` is asserted in *c* + 2, so a read-back includes every fill handshaked
+before *c* and none after it.
+
+Snapshot
+~~~~~~~~
+
+The pipeline reads RAM B in stage 2 (cycle *u* + 2) at the address from ``upd_i``. A fill
+handshaked in cycle *f* writes at the end of *f* + 1, so the read sees every fill with
+*f* <= *u*. The fill of cycle *u* + 1 writes in cycle *u* + 2, the cycle of the read, and the
+wrapper returns the old data for a read and write of one address in one cycle. The snapshot
+therefore contains exactly the fills handshaked in cycles up to *u* with no bypass logic. Note
+that this relies on the read-old-data behavior of the wrapper. A RAM that forwarded the write
+data would add the fill of *u* + 1. Position loads follow the same rule as fills.
+
+Pipeline
+~~~~~~~~
+
+Stage *k* runs in cycle *u* + *k*. The 32 x 32 products are split into four 16 x 16 partial
+products (17 bits where a signed or 33-bit operand needs it) in one stage and summed in the
+next. The estimates are for the slow corner, from logic depth against the figures of 1.5 ns
+for a 16 x 16 multiply and 1.1 ns for a 32-bit add.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 62 30
+
+   * - Stage
+     - Logic
+     - Estimate
+   * - 2
+     - RAM B read address and slice read address from ``upd_i``
+     - 0.3 ns
+   * - 3
+     - RAM B output, magnitude \|P\|, caps hard_limit - P and hard_limit + P, slice registered
+       (zeroed for bubbles)
+     - 1.3 ns
+   * - 4
+     - Partial products of P x skew_factor (signed) and \|P\| x widen_factor, base size against
+       both caps, \|P\| against soft_limit and the effective mode
+     - 1.5 ns
+   * - 5
+     - Sums of both products (shift and widening term), reduce-only cap at \|P\|, negative
+       sizes to zero
+     - 1.4 ns
+   * - 6
+     - base = (Pb1 << 16) - shift, H = half_spread + widening term, partial products of
+       size x lot_m for both sides
+     - 1.5 ns
+   * - 7
+     - H + 2^16 - 1 for the ceiling, lot quotients
+     - 1.4 ns
+   * - 8
+     - Partial products of quotient x lot
+     - 1.5 ns
+   * - 9
+     - Lot multiple, one correction step and selection of the rounded sizes
+     - 1.4 ns
+   * - 10
+     - Reservation Rv = base + offset from ``fv_i``, side enables
+     - 1.2 ns
+   * - 11
+     - Rv - H and Rv + H + 2^16 - 1, arithmetic shift by 16, clamp to 0 and 2^32, ``inv_o``
+     - 1.35 ns
+
+The quotient of the lot rounding is ``(size * lot_m) >> 32``, which is the exact quotient or
+one less. The correction compares ``size - q * lot - lot`` against zero and adds one lot when
+it is not negative. The quotient times lot product never exceeds the size, so its high-by-high
+partial product is left out.
+
+Tick and constraint
+-------------------
+
+The constraint unit reads its slice in stage 12, because the update's bank and instrument first
+reach it in ``inv_i``. Band selection therefore moves to stage 13, and the exact correction is
+folded into the stage that sums the quotient x tick partial products. The output is still
+registered at the end of cycle 18.
+
+The ask is carried both as its price ask2, for the band compare, and as ask2 - 1. Rounding up
+is then done as ``(floor((ask2 - 1) / tick) + 1) * tick``, which keeps every operand of the
+quotient multiply below 2^32. When ask2 reaches 2^32, ask2 - 1 is held at 2^32 - 1, which still
+rounds to at least 2^32 and so pulls the side. A bid clamped to -1 by an empty ask side is
+rounded as 0 and pulled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 62 30
+
+   * - Stage
+     - Logic
+     - Estimate
+   * - 12
+     - Slice read. Minimum spread and post-only clamp: the compares run on the raw values in
+       parallel with the increments and decrements, then a 3-to-1 select. Touch sum Pb1 + Pa1
+     - 1.3 ns
+   * - 13
+     - Band of the bid and the ask by six parallel edge compares, tick and tick_m select, collar
+       bounds (Pb1 + Pa1) +/- 2 collar
+     - 1.35 ns
+   * - 14
+     - Partial products of value x tick_m
+     - 1.5 ns
+   * - 15
+     - Quotients, sum of the partial products shifted by 32
+     - 1.4 ns
+   * - 16
+     - Partial products of quotient x tick
+     - 1.5 ns
+   * - 17
+     - Multiple q x tick, correction (value - multiple - tick >= 0), bid selects multiple or
+       multiple + tick, ask selects multiple + tick or multiple + 2 tick
+     - 1.45 ns
+   * - 18
+     - Range and collar compares on 2 x price, side enables, disabled sides driven to zero,
+       ``cons_o``
+     - 1.2 ns
+
+Both units were synthesized alone at the slow corner with a 1,739 ps clock. Each met the clock
+in the layout estimate of synthesis, with the latest paths in stage 14 (constraint) and stage 6
+(inventory), both partial-product stages.
+
+Proof
+~~~~~
+
+The SymbiYosys harness of the constraint unit holds one valid record for the whole run (ticks
+at least 1, tick_m = floor(2^B / tick), increasing edges on the ticks of both neighboring bands)
+and drives any update into ``inv_i`` every cycle, with the price width reduced to B bits through
+``CFG.price_bits``. It proves that every enabled side is on the grid of its own band, below the
+best ask (bid) or above the best bid (ask), within the collar and within 1 to 2^B - 1, that the
+ask is at least one tick of the bid's band above the bid, and that a disabled side has zero
+price and size. The proofs are k-induction of depth 10, which covers the seven pipeline stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Price width B
+     - Result
+     - Run time
+   * - ``prove``
+     - 4
+     - Passed (k-induction, depth 10)
+     - 2 min
+   * - ``prove_wide``
+     - 6
+     - Passed (k-induction, depth 10)
+     - 12.5 min
+   * - ``cover``
+     - 4
+     - All three covers reached at step 8 (bid and ask in different bands, spread of exactly
+       one tick, ask on the collar bound)
+     - 5 s
+
+At 8 bits the base case did not finish within 5 minutes, so no wider proof was run.
+
+
+Quote decision and throttle
+---------------------------
+
+The unit takes the constrained quote of every update at the end of cycle 18, decides each side
+against the live quote or the request in flight, and changes all of its state at one resolution
+point in cycle 21. Every value the resolution could need is compared in cycle 20 against each value
+that the ack path or the previous update can leave behind, so the resolution only selects among
+finished compares.
+
+Modules
+~~~~~~~
+
+==========================  ====================================================================
+Module                      Contents
+==========================  ====================================================================
+tmq_decision                Stages 19 and 20, live-quote RAMs, fill window, ack and fill
+                            registers, kill drain, event registers
+tmq_decision_pkg            Slot, request, pending and view types
+tmq_decision_resolve        Ack check and effects, side views, actions, resources, decisions,
+                            scanner gate, descriptors of the last resolution
+tmq_decision_slots          64 slots in flops, per-slot update of every step, kill conversion,
+                            free count and free-slot picks
+tmq_decision_flags          Live, refresh and owed flags, 2,048 bits each
+tmq_decision_tokens         Bucket RAM, bucket candidates, global bucket, cycle counters
+tmq_decision_output         Direct queue (4), release queue (64), budget terms, output register
+tmq_decision_scanner        Chunk walk over the owed flags, scanner copy of the live-quote RAMs
+==========================  ====================================================================
+
+Storage
+~~~~~~~
+
+=====================  ===================  ===========================  =========================
+Storage                Size                 Writer                       Readers
+=====================  ===================  ===========================  =========================
+Live quote, per side   2 x 1,024 x 64       ack step                     stage 19
+Live quote, scanner    2 x 1,024 x 64       ack step (same writes)       scanner
+Bucket RAM             1,024 x 48           resolution, one cycle late   stage 19
+Slots                  64 x 297 flops       resolution, output stage     stages 19, 20, resolution
+Flags                  3 x 2,048 flops      resolution                   resolution, scanner
+=====================  ===================  ===========================  =========================
+
+The RAM wrapper has no write mask, so the live quote is kept in one RAM per side, and the scanner has
+a copy of both because the pipeline reads the first pair in every cycle. The bucket RAM is written
+one cycle after the resolution to keep the late take count off the macro pins, and the stage 20
+lookup forwards the last two writes.
+
+Stages
+~~~~~~
+
+Delays are from the unit synthesized alone for the ASAP7 slow corner with the period left free
+(-tradeoff 3). The first column is static timing of that netlist without wires, the second the
+synthesis estimate with wires. Two such builds of nearly the same text found 1,478 ps and 1,625 ps
+for the whole unit.
+
+=========  ==================================================  ===========  ===================
+Stage      Work                                                Logic (ps)   Layout estimate
+=========  ==================================================  ===========  ===================
+19         RAM reads, slice read, 64-slot compare per side,    440          under 700
+           instrument compares with what resolves meanwhile
+20         match correction, indexed read of the slot,         1,420        up to 1,625
+           four compares per side (live, request, pending,
+           previous update), bucket candidates, fill window
+21         ack check and effects, views, actions, bid and      1,425        up to 1,600
+           ask with the ask computed for each bid outcome,
+           scanner gate, slot, flag and queue writes
+22         output choice and output register                   1,250        under 1,500
+scanner    chunk copy, lowest owed side, RAM read, attempt     1,230        under 1,500
+=========  ==================================================  ===========  ===================
+
+These measures keep the resolution short:
+
+- The ack check compares instrument and side one cycle early and only tests busy and sent in cycle
+  21. The bank select is also read one cycle early.
+- An allocation is written into its free slot in every cycle, and only the busy bit waits for the
+  decision. The bid takes the lowest free slot, the ask the highest, the scanner the second lowest.
+- The ask is decided for each of the four ways the bid can use slots, tokens and beats, then
+  selected.
+- The budget terms come from registers (queue count, age of the head, guard).
+- The kill conversion works on the slots as the ack and fill steps leave them, in parallel with the
+  decision, which is idle under the kill.
+- Drops are counted one cycle late from registered vectors, and events are registered.
+
+At the fixed 1,739 ps clock the default synthesis run of the unit alone reports the clock missed by
+320 ps. It then builds the stage 20 compares and the bucket candidates as slow chains, while the runs
+with a free period build them as fast compares. The stage 20 compares and the bucket candidates are
+the paths to watch in the full build.
+
+Configuration and commit
+------------------------
+
+The configuration unit (``tmq_config``) holds the registers behind the AXI4-Lite
+port, the staging window, the derivation engine, the four configuration slice
+stores and the commit state. It is split into a register and command top
+level and six submodules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``tmq_config``
+     - Register decode, error register, stage sequencer, commit, bank-select
+       and staged vectors, generation, write guard, position commands
+   * - ``tmq_config_axi``
+     - AXI4-Lite handshakes and the registered write and read responses
+   * - ``tmq_config_derive``
+     - Validation rules and the derivation job sequencer
+   * - ``tmq_config_divider``
+     - Restoring shift-and-subtract divider, one quotient bit per cycle
+   * - ``tmq_config_store``
+     - One configuration slice, two copies of ``tmq_ram_1rw``
+   * - ``tmq_config_position``
+     - Position load and read-back commands, POS_VALUE
+   * - ``tmq_config_counters``
+     - Event counters
+
+Register access
+~~~~~~~~~~~~~~~
+
+The port accepts one write at a time. When AWVALID and WVALID are both high and
+no write response is waiting, AWREADY and WREADY are raised together in the
+next cycle, so the handshake takes place one cycle after both valids are seen.
+The readies are registered, and the port has no combinational path from a
+valid to a ready. The register effect of a write lands at the end of its
+handshake cycle, and BVALID is high from the next cycle until BREADY.
+
+ARREADY is high whenever no read response is waiting. RDATA is sampled in the
+handshake cycle, so a read that completes in the same cycle as a write returns
+the value from before the write. All three readies stay low in reset, during
+the initialization sweep and in the cycle in which ``init_active_i`` falls.
+
+Writes to read-only registers and counters are ignored with an OKAY response,
+and reads of write-only registers return zero. Address bits 1 and 0 are
+ignored, so every access is to a whole word.
+
+Stage command
+~~~~~~~~~~~~~
+
+A STAGE write copies the staging window into the derivation engine, so you can
+rewrite the window while the command runs. The response is OKAY when the
+command starts. A validation failure is reported only in the error register,
+with ERROR_INVALID and the rule code of the first failing rule.
+
+The derivation engine runs a fixed list of jobs through one divider. Each
+division takes one cycle to start, one cycle per quotient bit and one cycle to
+hand over its result. A job whose band is not used takes a single cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Dividend
+     - Divisor
+     - Steps
+     - Cycles
+   * - Edge grid, two per used edge
+     - edge[e]
+     - tick[e], tick[e+1]
+     - 32
+     - 34
+   * - Rule check
+     - none
+     - none
+     - none
+     - 1
+   * - tick_m, one per used band
+     - 2^32
+     - tick[b]
+     - 33
+     - 35
+   * - lot_m
+     - 2^32
+     - lot
+     - 33
+     - 35
+   * - skew_factor
+     - skew * 2^16
+     - hard_limit
+     - 48
+     - 50
+   * - widen_factor
+     - widen * 2^16
+     - hard_limit
+     - 48
+     - 50
+
+The edge-grid jobs produce only remainders, and any non-zero remainder fails
+rule 5. The rule check after them reports rule 5 or the first failing rule of
+6 to 9, and only a record that passes every rule goes on to the remaining jobs.
+Factors of 2^32 or more saturate at 2^32-1.
+
+With the STAGE handshake in cycle 0 and B bands in use, the timeline is as
+follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - Rules 1 to 4 checked
+     - 1
+   * - Error visible, rules 1 to 4
+     - 3
+   * - Error visible, rules 5 to 9
+     - 10 + 66 (B - 1)
+   * - Slice write, copy 0
+     - 183 + 100 (B - 1)
+   * - Slice write, copy 1
+     - 184 + 100 (B - 1)
+   * - Staged bit set, STATUS busy clear
+     - 185 + 100 (B - 1)
+
+A four-band record therefore takes 485 cycles. STATUS busy is set from the
+cycle after the handshake until the staged bit is set or the error is visible.
+
+Commit and write guard
+~~~~~~~~~~~~~~~~~~~~~~
+
+A COMMIT handshake in cycle c changes bank select, the staged bits and the
+generation at the end of cycle c+1. An update accepted in cycle c samples the
+old values in its stage 1, and an update accepted in cycle c+1 or later samples
+the new ones. The write guard then runs for the 24 cycles c+2 to c+25 (STATUS
+guard), and the first slice write can take place in cycle c+26. Every update
+that sampled the old bank must finish its configuration reads by cycle c+25.
+
+A stage command that is accepted during the guard runs its derivation at once
+and holds only its slice writes. Because the shortest derivation (one band)
+takes 180 cycles, a stage command issued after a commit never waits in
+practice. The hold is kept so that the guard does not depend on the derivation
+length.
+
+Refusals
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Refused while
+     - Response and error
+   * - STAGE
+     - A stage or position command runs
+     - SLVERR, ERROR_BUSY
+   * - COMMIT
+     - A stage command runs
+     - SLVERR, ERROR_BUSY
+   * - POS_LOAD, POS_READ
+     - A position command runs
+     - SLVERR, ERROR_BUSY
+   * - STAGE, POS_LOAD, POS_READ
+     - Instrument number not below the instrument count
+     - SLVERR, ERROR_INSTRUMENT
+   * - Any
+     - Address not in the register map
+     - SLVERR, ERROR_ADDRESS
+
+A refused command changes nothing else. A command that is both busy and out
+of range sets both error bits. A new error wins over a write-one-to-clear of
+the same bit in the same cycle.
+
+Position commands
+~~~~~~~~~~~~~~~~~
+
+An accepted POS_LOAD or POS_READ in cycle p drives ``pos_cmd_valid_o`` for
+exactly cycle p+1, with the instrument and the POS_VALUE register as it was in
+cycle p. STATUS pos valid is cleared at the end of cycle p. A load keeps STATUS
+busy for the cycles p+1 to p+4. A read keeps it busy until ``pos_read_valid_i``
+pulses, which must happen within 4 cycles of the command pulse. The result is
+written to POS_VALUE and sets STATUS pos valid at the end of that cycle. It
+wins over a register write to POS_VALUE in the same cycle.
+
+Counters
+~~~~~~~~
+
+``events_i`` is registered before it is summed, so events of cycle e are
+visible to a read handshake in cycle e+2 or later. A CONTROL write with bit 0
+set zeroes every counter at the end of its handshake cycle, and the events of
+the cycle before the handshake are dropped.
+
+Slice store
+~~~~~~~~~~~
+
+Each slice is kept 2,048 deep with address {bank, instrument}, in two copies of
+``tmq_ram_1rw``. A stage write goes to the inactive bank entry of its
+instrument, in copy 0 in one cycle and in copy 1 in the next. A pipeline read
+uses whichever copy is not being written in that cycle, and the answer is
+selected by a registered copy bit in the following cycle. Because both copies
+agree on every entry that an update can read, the pipeline never waits for a
+stage write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slice
+     - Width (bits)
+     - Storage per copy
+   * - fv_slice_t
+     - 2
+     - Flops (4,096 bits)
+   * - inv_slice_t
+     - 260
+     - 7 fakeram7_2048x39
+   * - cons_slice_t
+     - 390
+     - 10 fakeram7_2048x39
+   * - dec_slice_t
+     - 45
+     - 2 fakeram7_2048x39
+
+The initialization sweep writes zero into both copies of every slice at
+``init_index_i``. The store registers the sweep control, so the last entry is
+written in the cycle after ``init_active_i`` falls. No update can read a slice
+before the cycle after that.
+
+Synthesis
+---------
+
+``make synth`` synthesizes the full-size design for the ASAP7 slow corner (RVT, SS) at 575 MHz
+with the RAM macros, from ``syn/tmq.sdc``. It builds for speed against the clock, because the
+default balanced build makes the wide compares of the decision unit into ripple chains and then
+misses the clock by 679 ps. The figures below come from that run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Cells (registers)
+     - 302,327 (49,248)
+   * - Area, macros included
+     - 189,507 um2
+   * - Period by the layout estimate of synthesis (wires, clock tree, port buffers)
+     - 1,530 ps against 1,739 ps
+   * - Worst slack before repair (ideal clock, fan-out wires)
+     - -103 ps, total -12.7 ns
+   * - Latest path by the estimate
+     - token bucket option select in the decision unit (stage 20 to 21)
+
+The figures before repair are pessimistic on nets with a large fan-out. The worst path into each
+unit before repair is listed below. Both negative figures run through nets of high fan-out (the
+ack step into the 64-slot table, with nets of 67 and 97 pins, and the position write data into 16
+register-file tiles), which the estimate meets once repair buffers are placed. Layout has not been
+run, so every timing figure here is an estimate of synthesis.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Unit
+     - Worst end point
+     - Slack before repair
+   * - ingress
+     - ``diff_older_s2``
+     - +469 ps
+   * - reciprocal
+     - ``correction_s6``
+     - +290 ps
+   * - fair value
+     - ``product_high_s8``
+     - +103 ps
+   * - inventory
+     - position RAM A write data
+     - -47 ps
+   * - constraint
+     - ``s14_q``
+     - +240 ps
+   * - decision
+     - slot table, from the ack step
+     - -103 ps
+   * - configuration
+     - fair-value slice read register
+     - +147 ps
