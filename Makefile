@@ -121,7 +121,7 @@ formal:
 	done
 
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	$(PYTHON) scripts/mutants.py run --jobs $(shell nproc)
 
 clean:
 	rm -rf $(BUILD)
