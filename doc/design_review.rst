@@ -114,7 +114,7 @@ First review
      - ``latency_unthrottled`` and ``make synth``
    * - 13
      - Single-port configuration RAMs lose one book cycle per stage write, so one update per cycle
-       is not sustained while records are staged during the session.
+       is not sustained while records are staged during trading.
      - medium
      - Two copies of each slice. The pipeline reads the copy not being written, which is safe
        because a stage write only touches entries that no update can read.

@@ -1362,3 +1362,6 @@ Known limitations
   quote stays as it was until the next update of the instrument.
 * Acks for requests sent before a reset are dropped as bad acks, so order entry must be reset
   with the engine.
+* The cycle count behind the instrument buckets is 48 bits wide and wraps after 2^48 cycles
+  (about 5.7 days at 575 MHz). The engine must be reset before that, or a bucket can stay empty for
+  up to one wrap.

@@ -77,7 +77,7 @@ def run_one(name, seed, options, log_dir, timeout):
     log_path = os.path.join(log_dir, f"{name}_{seed}.log")
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
-        # Run in a session of its own, so a timeout ends the simulator and not only the shell
+        # Run in a process group of its own, so a timeout ends the simulator and not only the shell
         process = subprocess.Popen(command, shell=True, cwd=ROOT, stdout=log,
                                    stderr=subprocess.STDOUT, start_new_session=True)
         try:
