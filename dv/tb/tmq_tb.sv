@@ -873,6 +873,7 @@ module tmq_tb;
   `TMQ_TEST("reset_first_cycle_access", test_reset_first_cycle_access)
   `TMQ_TEST("random_init_traffic", test_random_init_traffic)
   `TMQ_TEST("book_shapes", test_book_shapes)
+  `TMQ_TEST("source_change_by_commit", test_source_change_by_commit)
   `TMQ_TEST("band_edge_crossing", test_band_edge_crossing)
   `TMQ_TEST("fill_flips_position_in_flight", test_fill_flips_position_in_flight)
   `TMQ_TEST("commit_update_offsets", test_commit_update_offsets)

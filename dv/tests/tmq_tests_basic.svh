@@ -438,3 +438,28 @@ task automatic test_fill_flips_position_in_flight();
   refresh_and_check(instruments);
   sb.final_check(cycle);
 endtask
+
+// Fair-value source switched by a commit between two updates of one instrument
+task automatic test_source_change_by_commit();
+  record_t rec;
+  book_t   book;
+  source_e order[4] = '{SOURCE_MID, SOURCE_MICRO1, SOURCE_MICRO3, SOURCE_MID};
+
+  rec = default_record();
+  rec.lot = 32'd1;
+  for (int step_index = 0; step_index < 4; step_index++) begin
+    rec.source = order[step_index];
+    configure_one(21, rec);
+
+    // Lopsided depth, so each source gives its own fair value
+    book = make_book(21, u_book.take_sequence(21), SHAPE_NORMAL, 32'd20000 + 32'(step_index * 3));
+    book.bid[0].quantity = 32'd900;
+    book.ask[0].quantity = 32'd100;
+    book.bid[1].quantity = 32'd10;
+    book.ask[1].quantity = 32'd4000;
+    book.bid[2].quantity = 32'd7;
+    book.ask[2].quantity = 32'd3000;
+    expect_model(book, $sformatf("source %0d after its commit", int'(order[step_index])));
+  end
+  sb.final_check(cycle);
+endtask
