@@ -15,6 +15,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
 KNOWN = ROOT / "dv" / "mutants" / "known_survivors.txt"
+MAX_WAIVED = 2
 UNITS = ["ingress", "recip", "fairvalue", "inventory", "constraint", "decision", "config"]
 UNIT_TEST = "tmq_recip_tb"
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
@@ -22,7 +23,8 @@ HEADER = [
     "# Deliberate test bugs: one-line faults for mutation testing. Each one is planted only in a",
     "# copy of the RTL under build/mutants and is never applied to rtl/. Rows are added",
     "# by 'scripts/mutants.py draw'; a row is removed only when its line is gone or it",
-    "# does not build.",
+    "# does not build. A note that begins 'Equivalent.' records an equivalence proof; any",
+    "# other note is a waiver with its reason, two at most.",
 ]
 
 # Faults in the order they are tried, each with its class hint
@@ -131,7 +133,7 @@ def candidates(path: Path) -> dict[int, tuple[str, int, int, bool]]:
             reset_depth = None
 
         # Skip the blanket default at the top of a combinational block
-        blanket = "always_comb" in previous and re.fullmatch(r"[\w.]+ = '[01];", stripped)
+        blanket = "always_comb" in previous and re.fullmatch(r"[\w.]+\s*=\s*'[01];", stripped)
         if stripped:
             previous = stripped
         if in_reset or blanket or conditional_depth or not stripped or ASSERTION.search(code):
@@ -340,7 +342,7 @@ def run(args: argparse.Namespace) -> int:
             if line.strip() and not line.startswith("#"):
                 known.add(line.split()[0])
     print(f"mutants: {len(rows)} rows, {args.jobs} at a time", flush=True)
-    passed = failed = 0
+    passed = failed = waived = 0
     build = Path(args.build).resolve()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # Run each test once on the unchanged RTL
@@ -359,14 +361,20 @@ def run(args: argparse.Namespace) -> int:
         for future in as_completed(outcomes):
             row = outcomes[future]
             outcome = future.result()
-            waived = outcome == "survived" and bool(row["waiver"])
+            # A note that begins "Equivalent." records a proof; any other note is a waiver
+            settled = outcome == "survived" and bool(row["waiver"])
+            equivalent = settled and row["waiver"].startswith("Equivalent.")
+            waived += settled and not equivalent
             known_survivor = outcome == "survived" and row["id"] in known
-            good = outcome.startswith("killed") or waived
+            good = outcome.startswith("killed") or settled
             passed += good
             failed += not good and not known_survivor
-            note = f" (waived: {row['waiver']})" if waived else ""
+            note = f" ({row['waiver']})" if settled else ""
             note += " (known survivor, not counted)" if known_survivor else ""
             print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {outcome}{note}", flush=True)
+    if waived > MAX_WAIVED:
+        print(f"mutants: {waived} waived rows, more than the {MAX_WAIVED} allowed")
+        failed += waived - MAX_WAIVED
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
