@@ -7,8 +7,8 @@ was written. A second reading of the plan against the requirements found six mor
 after the first table. Each case has a directed test in the top-level testbench (``make test``
 runs them all) that reproduces its failing case at the ports.
 
-The status column says what the last ``make test`` run showed. A test listed as a known failure in
-``dv/known_failures.txt`` still runs in every test run but does not fail it.
+Every test named below passes in ``make test``. The tests of cases B and C of the second review
+show the behaviour the specification states for these known limitations, not a fix.
 
 First review
 ------------
@@ -159,7 +159,7 @@ Second review
        takes many round trips.
      - medium
      - None yet. Listed as a known issue.
-     - none
+     - ``cancel_owed_slots_full`` shows the cap (60 new requests and 4 cancels fill every slot)
    * - D
      - A fully filled replace is in flight and its fill arrives before the ack. A first update
        stores a refresh replace as pending and clears refresh, a second update equal to the
