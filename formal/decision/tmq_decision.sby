@@ -1,0 +1,49 @@
+[tasks]
+prove : small default
+cover : small default
+prove_wide : wide
+
+[options]
+vcd_sim on
+cover: mode cover
+cover: depth 20
+~cover: mode prove
+prove: depth 6
+prove_wide: depth 8
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+small: read_slang -D SYNTHESIS -D TMQ_FORMAL_DUT --ignore-assertions -G INSTRUMENTS=2 -G SLOTS=4 --top tmq_decision_formal_dut -f rtl.f tmq_decision_formal.sv
+small: read_slang -D SYNTHESIS -G INSTRUMENTS=2 -G SLOTS=4 --top tmq_decision_formal tmq_pkg.sv tmq_decision_pkg.sv tmq_decision_formal.sv
+wide: read_slang -D SYNTHESIS -D TMQ_FORMAL_DUT --ignore-assertions -G INSTRUMENTS=4 -G SLOTS=8 --top tmq_decision_formal_dut -f rtl.f tmq_decision_formal.sv
+wide: read_slang -D SYNTHESIS -G INSTRUMENTS=4 -G SLOTS=8 --top tmq_decision_formal tmq_pkg.sv tmq_decision_pkg.sv tmq_decision_formal.sv
+prep -top tmq_decision_formal
+
+[files]
+../../rtl/tmq_pkg.sv
+../../rtl/tmq_decision_pkg.sv
+../../rtl/tmq_ram_1r1w.sv
+../../rtl/tmq_ram_1rw.sv
+../../rtl/tmq_decision_flags.sv
+../../rtl/tmq_decision_output.sv
+../../rtl/tmq_decision_resolve.sv
+../../rtl/tmq_decision_scanner.sv
+../../rtl/tmq_decision_slots.sv
+../../rtl/tmq_decision_tokens.sv
+../../rtl/tmq_decision.sv
+tmq_decision_formal.sv
+
+[file rtl.f]
+tmq_pkg.sv
+tmq_decision_pkg.sv
+tmq_ram_1r1w.sv
+tmq_ram_1rw.sv
+tmq_decision_flags.sv
+tmq_decision_output.sv
+tmq_decision_resolve.sv
+tmq_decision_scanner.sv
+tmq_decision_slots.sv
+tmq_decision_tokens.sv
+tmq_decision.sv
