@@ -722,6 +722,123 @@ At the fixed 1,739 ps clock the default synthesis run of the unit alone reports 
 with a free period build them as fast compares. The stage 20 compares and the bucket candidates are
 the paths to watch in the full build.
 
+Proof
+~~~~~
+
+The SymbiYosys harness of the decision unit (``formal/decision``) instantiates ``tmq_decision``
+at a reduced size through ``CFG``: 2 instruments and 4 slots for ``prove`` and ``cover``, 4
+instruments and 8 slots for ``prove_wide``, with a slot reserve of 1 in both. After reset the
+harness runs an initialization sweep of 2 x ``CFG.instruments`` cycles. From then on every input
+is free in every cycle, subject only to the following assumptions:
+
+* reset is applied in the first cycle only,
+* during the sweep no update, fill or ack arrives, and the kill, generation and bank selects keep
+  their reset values,
+* updates and fills name a configured instrument, and desired prices, sizes and the threshold
+  are below 16,
+* an ack beat that is not accepted holds valid and its data until the handshake,
+* the generation steps by at most 1 per cycle, and the bank selects change only in a cycle in
+  which it steps,
+* the configuration slice arrives one cycle after the read, with any value.
+
+Every other field of an update (valid, stale, mode off, fair, enables, generation, sequence,
+bank) is free. Acks carry any slot (including slots beyond the table), instrument, side and
+status. The kill input, ``req_ready_i`` and the global bucket settings are free after the sweep.
+
+Yosys reads the unit in a first pass with ``--ignore-assertions``, because read_slang refuses the
+implications of the unit's own concurrent assertions. The wrapper read in that pass brings the slot
+table, the send queues, the flags and the resolution's actions out to ports. The harness reads
+them in a second pass and states each property as immediate assertions over registered history.
+The unit's concurrent assertions are therefore not part of the proof. They run in simulation only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Property
+     - Statement
+   * - One side per slot
+     - No two busy slots that are not voided hold the same instrument and side.
+   * - Slot count
+     - The busy slots plus the free count equal ``CFG.slots``.
+   * - Good ack
+     - An ack handshaked in cycle a whose slot is busy and sent with the ack's instrument and
+       side in cycle a+2 leaves that slot free in a+3, or queued with its released request and
+       the same instrument and side.
+   * - Foreign ack
+     - An ack that finds its slot sent for another instrument or side in a+2 leaves the slot
+       busy and sent, with the same instrument and side.
+   * - Request stream
+     - ``req_valid_o`` that is not accepted stays high with ``req_o`` unchanged in the next cycle.
+   * - Kill
+     - With ``kill_i`` high in cycles t-3 to t, a beat that becomes valid in t is a cancel. For
+       a KILL write in cycle k, ``kill_i`` rises in k+1, so this is the bound of k+4.
+   * - Cancel kept
+     - A cancel decided at a resolution leaves its side owed, or a busy slot of that side holding
+       a cancel request or a pending cancel, in the next cycle.
+
+The induction needs further invariants, which are proved together with the properties above.
+Every queued or voided slot is in exactly one entry of the direct or the release queue, and no
+other slot is in either. A slot is on the port exactly when the output register is valid for
+it. A busy slot names a configured instrument and carries the live flag of its side. The scanner
+position stays within the flags. During the sweep the table, queues, port and flags are empty.
+
+The ``cover`` task shows that the properties are not vacuous: it reaches a full table, an ack
+that frees its slot, an ack that releases a pending request, a foreign ack, a replace beat, a
+cancel that ends as owed, and a new cancel beat after four cycles of ``kill_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Size
+     - Result
+     - Run time
+   * - ``prove``
+     - 2 instruments, 4 slots
+     - Passed (k-induction, depth 6)
+     - 30 s
+   * - ``prove_wide``
+     - 4 instruments, 8 slots
+     - Passed (k-induction, depth 8)
+     - 3 min
+   * - ``cover``
+     - 2 instruments, 4 slots
+     - All seven covers reached by step 12 (depth 20)
+     - 45 s
+
+At 8 instruments and 16 slots the base case passed to depth 8, but that depth ends inside the
+16-cycle sweep, so it shows nothing. The induction step of depth 8 had not finished after 17
+minutes (bitwuzla) and 3 minutes (yices), so this size is undecided and has no task.
+
+``make formal`` runs the ``prove`` and ``cover`` tasks. To run ``prove_wide`` as well, you add
+it to ``FORMAL_TASKS``.
+
+To check that the properties can fail, the ``prove`` task was run as a bounded check of depth 14
+against copies of the RTL with one fault each. Every fault below produced a counterexample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Failed property
+   * - An ack that frees its slot leaves the busy bit set
+     - Slot count, good ack (step 11)
+   * - Decisions go on under the kill
+     - Cancel kept (step 9)
+   * - A throttled cancel is not owed
+     - Cancel kept (step 11)
+   * - The output register loads while it waits for ready
+     - Request stream (step 10)
+   * - Stage 19 counts only queued slots as in flight
+     - One side per slot (step 12)
+   * - The early ack check ignores the instrument
+     - Foreign ack (step 11)
+   * - The output register loads quotes under the kill
+     - One side per slot (step 11)
+   * - The same, and the kill converts no slot
+     - Kill (step 10)
+
 Configuration and commit
 ------------------------
 
