@@ -99,4 +99,4 @@ into `build`, which is not kept under version control.
 | ERROR instrument cannot be raised at the full size. | Commands decode the instrument from 10 bits, which cannot name an instrument of 1,024 or more. |
 | The coverage build compiles the C++ at -O0. | At higher optimization the compiler did not finish the inlined testbench in 30 minutes. |
 | The proofs hold at reduced sizes only (4-bit prices, 2 instruments with 4 slots), and at 8 instruments with 16 slots the decision proof stayed undecided. | k-induction at larger sizes did not finish. Wider runs (6-bit prices, 4 instruments with 8 slots) pass with `FORMAL_TASKS="prove prove_wide cover"`. |
-| The decision harness states its properties as immediate assertions over exposed state, and some of them (slot count, good and foreign ack, no cancel dropped) have no concurrent twin in the RTL that runs in simulation. | Not written yet. |
+| The decision harness's property that a decided cancel is never dropped has no concurrent twin in the RTL, so simulation does not check it. The other harness properties have concurrent assertions of the same kind in the decision RTL (one slot per side, free count, a slot freed only by its own ack, request held until ready, kill bound), which were not compared with the harness one by one. | Not written yet. |
