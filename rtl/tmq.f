@@ -2,6 +2,7 @@
 rtl/tmq_pkg.sv
 rtl/tmq_recip_coeff_pkg.sv
 rtl/tmq_decision_pkg.sv
+rtl/tmq_ram_pkg.sv
 rtl/tmq_ram_1r1w.sv
 rtl/tmq_ram_1rw.sv
 rtl/tmq_reset_sync.sv

@@ -19,38 +19,12 @@ module tmq_ram_1r1w #(
   localparam int unsigned FLOP_BITS = 4096;
   localparam int unsigned MACROS = 3;
 
-  // Register file macros of the platform, largest first
-  localparam int unsigned MACRO_DEPTH[MACROS] = '{128, 64, 32};
-  localparam int unsigned MACRO_WIDTH[MACROS] = '{64, 64, 46};
+  // Register file macros of the platform, largest first, padded to the list length
+  localparam tmq_ram_pkg::macro_list_t MACRO_DEPTH = '{128, 64, 32, 1, 1, 1, 1, 1, 1};
+  localparam tmq_ram_pkg::macro_list_t MACRO_WIDTH = '{64, 64, 46, 1, 1, 1, 1, 1, 1};
   // Liberty area in 0.001 um2, used only to break ties
-  localparam int unsigned MACRO_AREA[MACROS] = '{275188, 229324, 82413};
+  localparam tmq_ram_pkg::macro_list_t MACRO_AREA = '{275188, 229324, 82413, 0, 0, 0, 0, 0, 0};
 
-  // The macro choice runs at elaboration only, so it never shows as covered.
-  // verilator coverage_off
-  function automatic int unsigned tiles(int unsigned macro_depth, int unsigned macro_width);
-    return ((DEPTH + macro_depth - 1) / macro_depth) * ((WIDTH + macro_width - 1) / macro_width);
-  endfunction
-
-  // Pick the macro with the fewest tiles, then the smallest area
-  function automatic int unsigned pick_macro();
-    int unsigned best;
-    int unsigned best_tiles;
-    int unsigned best_area;
-    best = 0;
-    best_tiles = tiles(MACRO_DEPTH[0], MACRO_WIDTH[0]);
-    best_area = best_tiles * MACRO_AREA[0];
-    foreach (MACRO_DEPTH[index]) begin
-      int unsigned count;
-      count = tiles(MACRO_DEPTH[index], MACRO_WIDTH[index]);
-      if (count < best_tiles || (count == best_tiles && count * MACRO_AREA[index] < best_area)) begin
-        best = index;
-        best_tiles = count;
-        best_area = count * MACRO_AREA[index];
-      end
-    end
-    return best;
-  endfunction
-  // verilator coverage_on
 
   if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flops
 
@@ -72,7 +46,9 @@ module tmq_ram_1r1w #(
 
   end else begin : g_macros
 
-    localparam int unsigned MACRO = pick_macro();
+    localparam int unsigned MACRO = tmq_ram_pkg::pick_macro(
+        DEPTH, WIDTH, MACROS, MACRO_DEPTH, MACRO_WIDTH, MACRO_AREA
+    );
     localparam int unsigned MD = MACRO_DEPTH[MACRO];
     localparam int unsigned MW = MACRO_WIDTH[MACRO];
     localparam int unsigned MAW = $clog2(MD);

@@ -24,6 +24,7 @@ prep -top tmq_decision_formal
 [files]
 ../../rtl/tmq_pkg.sv
 ../../rtl/tmq_decision_pkg.sv
+../../rtl/tmq_ram_pkg.sv
 ../../rtl/tmq_ram_1r1w.sv
 ../../rtl/tmq_ram_1rw.sv
 ../../rtl/tmq_decision_flags.sv
@@ -38,6 +39,7 @@ tmq_decision_formal.sv
 [file rtl.f]
 tmq_pkg.sv
 tmq_decision_pkg.sv
+tmq_ram_pkg.sv
 tmq_ram_1r1w.sv
 tmq_ram_1rw.sv
 tmq_decision_flags.sv
