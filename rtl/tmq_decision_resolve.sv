@@ -670,14 +670,14 @@ module tmq_decision_resolve
       end else if (issued != '0) begin
         events_o.out_quoted = 2'd1;
       end else if (stored != '0) begin
-        events_o.out_pending = 2'd1;
+        events_o.out_in_flight = 2'd1;
       end else if (throttled != '0) begin
         events_o.out_throttled = 2'd1;
       end else begin
         events_o.out_unchanged = 2'd1;
       end
     end
-    events_o.superseded = 2'(superseded[0]) + 2'(superseded[1]);
+    events_o.replays = 2'(superseded[0]) + 2'(superseded[1]);
     events_o.owed       = 2'(owed[0]) + 2'(owed[1]);
     events_o.rejected   = 2'(ack_rejected);
     events_o.released   = 2'(ack_valid && ack_action_o != ACK_FREE);

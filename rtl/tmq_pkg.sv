@@ -9,6 +9,8 @@ package tmq_pkg;
     int unsigned slot_reserve;
     int unsigned fill_window;
     int unsigned price_bits;
+    int unsigned time_bits;
+    int unsigned replay_epoch;
   } cfg_t;
 
   localparam cfg_t CFG_DEFAULT = '{
@@ -16,7 +18,9 @@ package tmq_pkg;
     slots:        64,
     slot_reserve: 4,
     fill_window:  20,
-    price_bits:   32
+    price_bits:   32,
+    time_bits:    48,
+    replay_epoch: 512
   };
 
   // Field widths at the ports
@@ -179,6 +183,10 @@ package tmq_pkg;
   } cons_slice_t;
 
   typedef struct packed {
+    logic [QTY_W-1:0] soft_limit;
+  } fill_slice_t;
+
+  typedef struct packed {
     logic [PRICE_W-1:0] threshold;
     logic [7:0]         token_depth;
     logic [4:0]         token_shift;
@@ -189,6 +197,7 @@ package tmq_pkg;
   // Update context, carried from stage 1 to the decision
   typedef struct packed {
     logic                  valid;
+    logic                  replay;
     logic                  stale;
     logic [INSTR_W-1:0]    instrument;
     logic [SEQ_W-1:0]      seq_num;
@@ -252,6 +261,25 @@ package tmq_pkg;
     side_e              side;
   } fill_evt_t;
 
+  // Book update or replay entering stage 0
+  typedef struct packed {
+    logic               valid;
+    logic [INSTR_W-1:0] instrument;
+  } entry_evt_t;
+
+  // Replay dropped by the sequence check, stage 3
+  typedef struct packed {
+    logic               valid;
+    logic [INSTR_W-1:0] instrument;
+  } replay_drop_t;
+
+  // Fill that left the position past the soft limit, with the side to pull
+  typedef struct packed {
+    logic               valid;
+    logic [INSTR_W-1:0] instrument;
+    side_e              side;
+  } pull_evt_t;
+
   // Position load and read-back, configuration to inventory
   typedef struct packed {
     logic                    load;
@@ -267,13 +295,13 @@ package tmq_pkg;
     logic [1:0] out_stale;
     logic [1:0] out_no_fair;
     logic [1:0] out_quoted;
-    logic [1:0] out_pending;
+    logic [1:0] out_in_flight;
     logic [1:0] out_unchanged;
     logic [1:0] out_throttled;
     logic [1:0] out_position;
     logic [1:0] out_killed;
     logic [1:0] out_mode_off;
-    logic [1:0] superseded;
+    logic [1:0] replays;
     logic [1:0] dropped;
     logic [1:0] rejected;
     logic [1:0] released;
@@ -282,6 +310,8 @@ package tmq_pkg;
     logic [1:0] acks;
     logic [1:0] fills;
     logic [1:0] owed;
+    logic [1:0] replay_dropped;
+    logic [1:0] starved;
   } events_t;
 
   localparam int unsigned COUNTERS = $bits(events_t) / 2;

@@ -911,6 +911,8 @@ module tmq_tb;
 
   `include "tmq_tests_decision.svh"
   `include "tmq_tests_units.svh"
+  `include "tmq_tests_inflight.svh"
+  `include "tmq_tests_replay.svh"
 
   `undef TMQ_TEST
 

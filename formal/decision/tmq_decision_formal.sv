@@ -61,7 +61,9 @@ module tmq_decision_formal_dut
       slots: SLOTS,
       slot_reserve: 1,
       fill_window: 4,
-      price_bits: PB
+      price_bits: PB,
+      time_bits: 48,
+      replay_epoch: 512
   };
 
   tmq_decision #(
