@@ -20,7 +20,7 @@ package tmq_pkg;
     fill_window:  20,
     price_bits:   32,
     time_bits:    48,
-    replay_epoch: 512
+    replay_epoch: 256
   };
 
   // Field widths at the ports

@@ -18,7 +18,7 @@ module tmq_constraint_formal
       fill_window: 4,
       price_bits: PB,
       time_bits: 48,
-      replay_epoch: 512
+      replay_epoch: 256
   };
   localparam logic [PRICE_W:0] PRICE_LIMIT = (PRICE_W + 1)'(1) << PB;
   localparam logic [PRICE_W-1:0] PRICE_TOP = PRICE_W'(PRICE_LIMIT - 1'b1);

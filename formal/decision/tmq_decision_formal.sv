@@ -63,7 +63,7 @@ module tmq_decision_formal_dut
       fill_window: 4,
       price_bits: PB,
       time_bits: 48,
-      replay_epoch: 512
+      replay_epoch: 256
   };
 
   tmq_decision #(
