@@ -9,7 +9,9 @@ a bid and an ask around it, rounds them to the tick of their price band, and com
 the quotes that order entry holds. Differences leave as new, replace and cancel requests, at
 most one in flight per side of an instrument. Fills move the position, acks from order entry
 make a request live, and an AXI4-Lite port stages per-instrument records that a commit makes
-active for all staged instruments at once under a new generation number.
+active for all staged instruments at once under a new generation number. When a fill, a commit,
+a reject or a finished round trip calls for a new quote while the book of the instrument stays
+quiet, the engine replays the latest book record of that instrument through the same pipeline.
 
 Everything is synchronous to one clock (``clk``, 575 MHz), and every time below is counted in
 cycles of that clock. The engine takes one update per cycle, sustained whatever the mix of
@@ -27,7 +29,7 @@ Block overview
      - Function
    * - Ingress
      - Book stream intake, sequence-gap and stale detection, sampling of the record bank and
-       generation for each update
+       generation for each update, book store and replay injection
    * - Reciprocal
      - Piecewise-quadratic reciprocal of a normalized 16-bit operand
    * - Fair value
@@ -38,8 +40,8 @@ Block overview
    * - Constraint
      - Minimum spread, post-only clamp, price bands and tick rounding, collar
    * - Decision
-     - Comparison with the live quotes, request slots and in-flight tracking, pending requests,
-       ack stream, token buckets, owed cancels, kill, request output
+     - Comparison with the live quotes, per-side in-flight tracking, ack stream, token
+       buckets, owed cancels, replay bits and replay scanner, kill, request output
    * - Configuration
      - AXI4-Lite slave, registers and counters, staging, validation and derivation of records,
        commit, generation, kill register
@@ -84,12 +86,14 @@ partial reset.
      - 0 for every instrument
    * - Generation
      - 0
-   * - Sequence state
-     - No sequence seen for any instrument
+   * - Sequence state and book store
+     - No sequence seen and no book record stored for any instrument
    * - Positions
      - 0
-   * - Live quotes, slots, pending entries, refresh and owed flags
+   * - Live quotes, in-flight sides, refresh, owed, after-ack and forced flags
      - None, all clear
+   * - Replay bits, starved marks
+     - All clear
    * - Token buckets
      - Full
    * - KILL, ERROR, POS_VALUE, GLOBAL_DEPTH, GLOBAL_RATE, staging window
@@ -98,7 +102,7 @@ partial reset.
      - 0
 
 Order entry must be reset with the engine. An ack for a request sent before a reset fails the
-slot check (see `Acks`_) and is dropped and counted as a bad ack. Software reloads records and
+ack check (see `Acks`_) and is dropped and counted as a bad ack. Software reloads records and
 positions after a reset before it sets any mode other than off.
 
 Ports
@@ -146,8 +150,8 @@ ready are both high at the rising edge that ends it. On ``req_o`` the engine rai
 with a complete beat and holds valid and the data stable until the handshake. The engine
 accepts input beats under the following rules once initialization has ended:
 
-* ``book_ready_o`` is always high. The pipeline never stalls, so the engine takes one update
-  per cycle.
+* ``book_ready_o`` is always high. The pipeline never stalls and replays never hold the
+  stream off, so the engine takes one update per cycle.
 * ``fill_ready_o`` is high except for one cycle for each position load or position read-back,
   which goes through the fill path.
 * ``ack_ready_o`` is always high. It never depends on ``req_ready_i``, so order entry can always
@@ -261,7 +265,7 @@ Request record
      - 0 bid, 1 ask
    * - 124:114
      - slot
-     - Request slot, 0 to 63
+     - Side index, 2 * instrument + side
    * - 113:104
      - instrument
      - Instrument number
@@ -278,8 +282,10 @@ Request record
      - quantity
      - Quote size (new, replace) or the live quote's size (cancel)
 
-A cancel created by the kill or by the owed-cancel scanner has no producing update. It carries
-sequence 0 and the generation current when it was created.
+A cancel issued by the ack path or by the owed-cancel scanner has no producing update. It
+carries sequence 0 and the generation current in the cycle in which it was issued (the value a
+read of GENERATION returns in that cycle). A request produced by a replay carries the low 24
+bits of the replayed record's sequence number and the generation that the replay sampled.
 
 Ack record
 ~~~~~~~~~~
@@ -296,7 +302,7 @@ Ack record
      -
    * - 31:21
      - slot
-     - Slot of the request being answered
+     - Side index of the request being answered, as sent in the request
    * - 20:11
      - instrument
      - Instrument of that request
@@ -421,11 +427,11 @@ Register map
      - RW
      - 0
      - One register per record field (`Instrument record`_)
-   * - 0x100 to 0x14C
+   * - 0x100 to 0x154
      - counters
      - RO
      - 0
-     - 20 event counters (`Counters`_)
+     - 22 event counters (`Counters`_)
 
 Every other address is unmapped. Bits of a register above its width read as zero, and written
 values are truncated to the width.
@@ -451,8 +457,7 @@ values are truncated to the width.
      - The KILL bit is 1
    * - 4
      - kill draining
-     - The kill is in effect (KILL is 1, or it was cleared and cancels are still owed or
-       pending)
+     - The kill is in effect (`Kill`_)
    * - 5
      - pos valid
      - POS_VALUE holds a read-back result. Cleared by the next POS_READ or POS_LOAD
@@ -682,8 +687,9 @@ waiting. A refused command changes nothing except ERROR.
 Timing reference
 ----------------
 
-Cycle 0 of an update is its book handshake, cycle u. All paths meet the update at fixed offsets
-from it.
+An update enters the pipeline in one cycle, its entry cycle u: the cycle of its book handshake,
+or for a replay the cycle in which it is injected (`Book store and replays`_). Every other path
+meets the update at a fixed offset from u.
 
 .. list-table::
    :header-rows: 1
@@ -691,32 +697,39 @@ from it.
 
    * - Event
      - Cycle at which its effect counts
-   * - Book handshake in cycle u
-     - Bank select and generation sampled in u+1. Sequence verdict in u+3. Decision resolved
-       in u+21. Its first request beat is valid in u+23 at the earliest, and no later than u+24
-       when unthrottled.
+   * - Entry in cycle u (book update or replay)
+     - Replay bit of the instrument cleared at the end of u. Bank select and generation sampled
+       in u+1. Sequence verdict and book store write in u+3. Decision resolved in u+21. Its
+       first request beat is valid in u+23 at the earliest, and no later than u+24 when
+       unthrottled.
    * - Fill handshake in cycle f
-     - In the position from f+2, and in the snapshot of every update with u >= f. Refresh set
-       and pending quotes dropped at the resolution in f+2. Updates with u < f <= u+19 send
-       no new or replace.
+     - In the position from f+2, and in the snapshot of every update with u >= f. Refresh of
+       its side and replay bit of its instrument set at the resolution in f+2. Limit pull at
+       the resolution in f+3. Updates with u < f <= u+19 have outcome position.
    * - Ack handshake in cycle a
-     - Applied at the resolution in a+2, before the decision of that cycle.
+     - Applied at the resolution in a+2, before the fill and the decision of that cycle.
    * - COMMIT write handshake in cycle c
-     - Updates with u >= c+1 see the new record. GENERATION reads the new value from c+2.
+     - Updates with u >= c+1 see the new record. Replay bits of the instruments whose bank
+       select flips are set at the end of c+1. GENERATION reads the new value from c+2.
    * - KILL write of 1 in cycle k
-     - Decisions resolved in k+2 or later are killed. No new or replace beat is valid in k+4
-       or later.
+     - In effect from k+2. Decisions resolved in k+2 or later are killed. No new or replace
+       beat is valid in k+4 or later.
+   * - Stale book update or dropped replay entering in cycle u
+     - Replay bit of the instrument set at the end of u+3.
+   * - Starvation tick
+     - In cycles 2049 + 256 n for n = 0, 1, 2 and so on. Marks visible from the next cycle.
    * - POS_LOAD write handshake in cycle p
      - In the snapshot of every update with u >= p+1.
    * - POS_READ write handshake in cycle p
      - Result in POS_VALUE at the end of p+3, with the fills handshaked in p or earlier.
 
-The order of the effects inside one resolution cycle is given in `Resolution`_.
+A change made in a cycle is visible from the next cycle. The order of the effects inside one
+resolution cycle is given in `Resolution`_.
 
 Sequence numbers
 ----------------
 
-The engine keeps, per instrument, a seen bit and the last accepted sequence number. For an
+The engine keeps, per instrument, a seen bit and the last accepted sequence number. For a book
 update with sequence number s, let diff be s minus the last sequence number, taken modulo 2^32
 and read as a signed 32-bit value.
 
@@ -741,8 +754,107 @@ and read as a signed 32-bit value.
      - Counted, then used like an accepted update
 
 Sequence numbers therefore may wrap. Back-to-back updates of one instrument see each other's
-state, so the verdict equals that of processing the updates one at a time in arrival order. A
+state, so the verdict equals that of processing the updates one at a time in entry order. A
 stale update still passes the pipeline but sends nothing.
+
+A replay carries the sequence number of the record it replays. It is passed (verdict accepted)
+only when the seen bit of its instrument is set and its sequence number equals the last
+accepted one. Otherwise it is dropped with outcome stale. A replay never writes the seen bit,
+the last sequence number or the book store, and it is never counted as a gap. Because the
+record is read from the book store before the replay enters, a replay that enters in cycle u is
+dropped exactly when a book update of its instrument with verdict accepted or gap entered in
+cycles u-3 to u-1. In every other case it is passed and carries the latest accepted book record
+of its instrument.
+
+Book store and replays
+----------------------
+
+A quote must follow a fill, a commit or a finished round trip even when the book of its
+instrument stays quiet. The ingress keeps the latest accepted book record of every instrument
+(the six levels and the sequence number) in the book store, written in cycle u+3 by every book
+update with verdict accepted or gap. Each instrument also has a replay bit, which asks for that
+record to be sent through the pipeline again.
+
+Replay bits
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - The bit is set by
+     - In cycle
+   * - A fill of the instrument handshaked in f
+     - Resolution in f+2
+   * - A COMMIT handshaked in c that flips the instrument's bank select
+     - End of c+1
+   * - An ack that finds requote after ack, with the kill not in effect
+     - Resolution in a+2
+   * - Every reject that passes the ack check
+     - Resolution in a+2
+   * - A decision with a throttled new or replace
+     - Its resolution
+   * - A decision with outcome position
+     - Its resolution
+   * - A kill withdrawal in cycle w
+     - Resolution in w+1
+   * - A stale book update or a dropped replay entering in u
+     - End of u+3
+
+The bit is cleared at the end of the entry cycle of every book update and every replay of the
+instrument, whatever its verdict. A set and a clear of one bit in one cycle leave it set. A
+stale book update sets the bit again, like a dropped replay, so a duplicate record never
+swallows a replay that was asked for. A replay may be redundant, but one that is needed is never
+lost.
+
+Replay injection
+~~~~~~~~~~~~~~~~
+
+The decision unit serves the set bits round robin, 64 instruments at a time, and hands one
+instrument at a time to the ingress. The ingress reads the instrument's record from the book
+store, holds it, and injects it into the pipeline as a replay in a cycle with no book
+handshake. The following rules hold:
+
+* No replay enters in a cycle with a book handshake, and ``book_ready_o`` stays high after
+  initialization whatever the replay bits hold.
+* A held record is discarded when a book update of its instrument writes the book store.
+* An instrument with no book update accepted since reset is never replayed. Its bit stays set
+  until its first book update enters.
+* A replay enters only while the bit of its instrument is set, and at most one replay enters
+  per cycle.
+
+The specification does not fix how long a set bit waits for its pick and its book store read.
+The ingress reports every entry, book update or replay, with its instrument on
+``u_ingress.entry_o`` in the cycle after the entry. A testbench that predicts the engine cycle
+by cycle takes the replay entry cycles from there: a report in cycle u+1 without a book
+handshake in u is a replay that entered in u.
+
+Once it has entered, a replay is an ordinary update. It uses the stored levels, samples the bank
+select and generation in u+1 and the position in u+2, sees the fill window u+1 to u+19, and its
+requests carry the low 24 bits of the stored sequence number and the generation it sampled. It
+is counted in replays at its entry and in exactly one outcome at its resolution.
+
+Starvation
+~~~~~~~~~~
+
+A replay enters only in a cycle without a book beat, so a stream that delivers a beat every
+cycle holds it off. The engine ticks an epoch every 256 cycles (CFG.replay_epoch), in the
+cycles given in `Timing reference`_. At a tick in cycle T, an instrument is marked starved when
+its replay bit is set at the start of T and was set at the start of T-256, and no book update
+or replay of the instrument entered in cycles T-256 to T. The mark stays until the end of the
+next entry cycle of the instrument. A bit that stays set is therefore marked within 512 cycles,
+and a bit that is set for 256 cycles or fewer is never marked.
+
+While an instrument is marked, every live side of it that is not in flight counts as owed for
+the owed-cancel scanner, and the ack path cancels a side of it that is live after its ack.
+Both cancels are forced (`State per side`_). The replay bit stays set, so the replay that
+finally enters quotes again from the latest book.
+
+The bound is as follows. Let the replay bit of an instrument be set in cycle s, with no entry of
+the instrument from s on, ``req_ready_i`` high from s on, and fewer than 256 sides of other
+instruments owed in that time. Then the cancel of every side of the instrument that is live and
+not in flight is issued by cycle s+1,024. A side in flight gets its cancel at its ack, when it
+is live after it.
 
 Pricing
 -------
@@ -882,31 +994,69 @@ band. The following hold for every enabled side:
 Decision
 --------
 
-The decision compares each side's desired quote with what order entry holds, bid before ask.
-Its state is a live flag, a refresh flag and a cancel-owed flag per side of every instrument,
-the live quote (price and size) per side, 64 request slots, the token buckets and the kill. A
-slot holds one request (kind, instrument, side, price, size, generation, sequence) and at most
-one pending entry. A side is in flight while a slot holds it.
+The decision compares the desired quote of each side with what order entry holds or is about to
+hold, bid before ask. Each of the 2,048 sides is tracked on its own, and a side has at most one
+request in flight. Its side index, 2 * instrument + side, is the slot field of its requests and
+of their acks. Nothing is stored for later except per-side flags. A quote that cannot be sent at
+once is recomputed by a replay (`Book store and replays`_).
+
+State per side
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - State
+     - Meaning
+   * - live
+     - Order entry holds a quote of the side. Its price and size are the live quote
+   * - in flight
+     - A request of the side has been issued and its ack has not been applied. The kind,
+       price and size of that request are kept
+   * - refresh
+     - The next decision sends a replace even when the live quote matches
+   * - cancel owed
+     - A cancel of the live quote is due and has not been issued
+   * - cancel after ack
+     - A cancel is due once the request in flight has been acked
+   * - requote after ack
+     - The side is decided again once the request in flight has been acked
+   * - forced
+     - The side's cancel (owed, after ack or in flight) was set by the fill-path limit pull,
+       the starvation rule, the kill or a kill withdrawal
+
+Each instrument also has a replay bit, a starved mark and a token bucket. Cancel owed is only
+ever set on a side that is live and not in flight. Forced is set together with the cancel it
+marks, and it is cleared when a decision issues the side's cancel and when an ack leaves the
+side not live. Every other step keeps it. A forced cancel owed or after ack is never cleared by
+a decision.
 
 Resolution
 ~~~~~~~~~~
 
-Every change to slots, flags, buckets and live quotes is made in the resolution cycle t of an
-update (t = u+21) and is visible from t+1. Within the cycle the steps apply in this order, each
-seeing the results of those before it:
+Every change to the per-side state, the replay bits, the buckets and the request queue is made
+in a resolution cycle. For an update entering in u this is cycle t = u+21. Within a cycle the
+steps apply in this order, each seeing the results of those before it:
 
 #. the ack handshaked in cycle t-2,
-#. the fill handshaked in cycle t-2,
-#. the decision of update u, bid before ask,
+#. the fill handshaked in cycle t-2 (refresh of its side, replay bit of its instrument),
+#. the limit pull of the fill handshaked in cycle t-3,
+#. the decision of the update resolved in t, bid before ask,
 #. the owed-cancel scanner,
-#. the kill, when it is in effect.
+#. the kill withdrawal of the cycle before and the starvation tick.
+
+Everything is visible from t+1. When one flag is set and cleared in one cycle, a set by a fill,
+the limit pull, the kill or the starvation rule wins over a clear by a decision. Steps 1, 2, 3,
+5 and 6 run in every cycle, whether or not an update is resolved in it.
 
 Actions
 ~~~~~~~
 
-Each side compares its desired quote D with a reference after steps 1 and 2. The reference is
-the request in its slot when the side is in flight (a cancel in flight counts as not live), and
-the live quote L otherwise.
+A side compares its desired quote D with a reference, after steps 1 to 3. The reference is the
+live quote L when the side is not in flight. When it is in flight, the reference is the request
+R in flight: a cancel counts as not live, and a new or replace counts as live with the price and
+size of R.
 
 .. list-table::
    :header-rows: 1
@@ -932,10 +1082,10 @@ the live quote L otherwise.
      - live otherwise
      - nothing
 
-Refresh is used against the in-flight request too. An update with outcome position (see `Fills
-and the recent-fill rule`_) turns every new and replace into nothing and leaves a side with
-nothing to do as it was. Updates with outcome mode off or no fair still send the cancels of
-their pulled sides.
+Refresh is used against the request in flight too. A side with a forced cancel owed is treated
+as disabled, so its decision sends the cancel and never a quote. Updates with outcome mode off
+or no fair still cancel their live sides, because both sides are disabled. While the kill is in
+effect every decision is killed: it issues nothing and changes nothing.
 
 Sides not in flight
 ~~~~~~~~~~~~~~~~~~~
@@ -948,52 +1098,58 @@ Sides not in flight
      - Issued when
      - Effect
    * - new, replace
-     - a slot beyond the reserve, a token from the instrument bucket and from the global
-       bucket, and the output budget are available
-     - Slot allocated, request queued, tokens taken, refresh and owed cleared. Otherwise the
-       side is throttled and nothing changes.
+     - a token is available from the instrument bucket and from the global bucket, and the
+       output budget allows it
+     - Request queued, tokens taken, refresh and owed cleared. Otherwise the side is
+       throttled: nothing changes except that the replay bit is set.
    * - cancel
-     - a slot and the output budget are available
-     - Slot allocated, cancel queued with the live quote, owed cleared. Otherwise owed is set
+     - the output budget allows it (no tokens)
+     - Cancel queued with the live quote, owed and forced cleared. Otherwise owed is set
        (counted owed) and the side counts as throttled.
    * - nothing
      -
-     - Owed cleared.
+     - Owed cleared unless forced.
 
-Free slots are counted at the start of cycle t, so a slot freed in t is usable from t+1. The bid
-takes the lowest free slot. It needs one free slot for a cancel and more than 4 (the reserve)
-for a quote. The ask takes the highest free slot. It needs two free slots for either kind, and
-for a quote more than 4, or more than 5 when the bid has taken a slot in the same decision.
+An update with outcome position (`Fills and the recent-fill rule`_) issues no new or replace.
+For it, a side whose action is new or replace, or nothing, keeps its refresh and owed flags, and
+the replay bit of the instrument is set. Its cancels go as above.
 
-Sides in flight and pending entries
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Sides in flight
+~~~~~~~~~~~~~~~
+
+No tokens are taken and nothing is throttled for a side in flight. The action against R only
+sets the flags that the ack will act on.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 84
+   :widths: 20 80
 
-   * - Action
+   * - Action against R
      - Effect
-   * - nothing
-     - The slot's pending entry, if any, is cleared (counted superseded).
-   * - cancel
-     - A pending cancel is stored, unless one is already there.
    * - new, replace
-     - A pending quote is stored with the update's price, size, generation, sequence and bank.
+     - Requote after ack set. Cancel after ack cleared unless forced.
+   * - cancel
+     - Cancel after ack set, requote after ack cleared.
+   * - nothing
+     - Both cleared, except that a forced cancel after ack stays.
 
-A pending quote needs a token from both buckets unless the entry it replaces is a pending quote,
-whose tokens it inherits. Without them the side is throttled and the older entry stays. Every
-stored pending quote therefore holds tokens, and a pending cancel holds none. Replacing an
-entry counts superseded. Storing a pending quote leaves refresh as it is.
+An update with outcome position may set either flag as above but never clears one. Because a
+new or replace issued by a decision needs the side not in flight, an update whose side is in
+flight never sends, and the ack brings the side back through a replay.
 
 Acks
 ~~~~
 
-An ack handshaked in cycle a is applied at the resolution in a+2. It is valid when its slot is
-below 64, in cycle a+1 the slot holds a request of the ack's instrument and side that is on the
-port or sent, and in cycle a+2 the slot still holds it and its beat has handshaked (in cycle
-a+1 or earlier). An ack that handshakes in the same cycle as its request is therefore valid.
-Any other ack is dropped and counted as a bad ack.
+An ack handshaked in cycle a is applied at step 1 of the resolution in a+2. It is valid when
+all of these hold:
+
+* its slot equals 2 * instrument + side of the ack,
+* that side is in flight at the start of cycle a+2,
+* the beat of the request in flight handshaked in cycle a or earlier.
+
+An ack that handshakes in the same cycle as its request is therefore valid. Any other ack is
+dropped and counted as a bad ack. A valid ack ends the flight of its side and changes it as
+follows.
 
 .. list-table::
    :header-rows: 1
@@ -1006,79 +1162,115 @@ Any other ack is dropped and counted as a bad ack.
      - Live, with the request's price and size
      - Not live
    * - reject, unknown order
-     - Not live. Counted rejected
-     - Not live. Counted rejected
+     - Not live
+     - Not live
    * - reject, other (or 3)
-     - Live unchanged, refresh set. Counted rejected
-     - Live unchanged. Counted rejected
+     - Live unchanged, refresh set
+     - Live unchanged, owed set again (forced kept)
 
-Then the slot's pending entry is handled, with live as the ack left it:
+Every reject is counted as rejected and sets the replay bit of the instrument. Then, with live
+as the ack left it, the after-ack flags are handled:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 40 60
 
-   * - Pending entry
-     - Outcome
-   * - none
-     - Slot freed.
-   * - cancel, side live
-     - Sent from the same slot with the live quote's price and size (counted released).
-   * - cancel, side not live
-     - Dropped and slot freed (counted dropped).
-   * - quote, stale
-     - Dropped and slot freed (counted dropped).
-   * - quote, not stale
-     - Sent from the same slot as a new if the side is not live and as a replace if it is
-       (counted released).
+   * - Condition
+     - Effect
+   * - Side live, and cancel after ack set, or the kill in effect, or the instrument marked
+       starved
+     - A cancel with the live quote, the current generation and sequence 0 is issued into the
+       release queue when it has room (counted released), and owed is cleared. Without room
+       owed is set. Forced is set under the kill or the starved mark and kept otherwise.
+   * - Side not live and cancel after ack set
+     - Nothing is sent (counted dropped).
+   * - Requote after ack set, kill not in effect
+     - Replay bit of the instrument set.
 
-A pending quote is stale when the kill is in effect in cycle a+2, when the generation in cycle
-a+1 is 2 or more ahead of the entry's, or when it is exactly 1 ahead and the instrument's bank
-select in cycle a+1 differs from the entry's bank. A released request keeps its own generation
-and sequence.
+Both after-ack flags are cleared in every case. The release queue has room when it held fewer
+than 16 entries at the start of the cycle. A side whose cancel is issued here is in flight again
+from the next cycle.
 
 Refresh
 ~~~~~~~
 
-A side's refresh flag is set by a fill of that side and by a new or replace rejected with
-reject (other) or status 3. It is cleared by a new or replace issued directly, and by a
-released new or replace whose beat handshakes in cycle h, at the resolution in h+1. A fill's set
-wins over a clear in the same cycle.
+A side's refresh flag is set by a fill of that side at the resolution in f+2 and by a new or
+replace rejected with reject (other) or status 3. It is cleared when a decision issues a new or
+replace for the side. A fill's set wins over a clear in the same cycle.
 
 Fills and the recent-fill rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A fill handshaked in cycle f sets the refresh flag of its side at the resolution in f+2 and
-drops every pending quote (not cancels) of its instrument, each counted dropped. An update
-accepted in cycle u whose instrument has a fill handshaked in cycles u+1 to u+19 has outcome
-position. It issues and stores no new or replace, because its sizes may be stale, keeps the
-pending entries and owed flags of sides with nothing to do, and still sends its cancels (direct
-when the side is not in flight, as a pending cancel when it is).
+A fill handshaked in cycle f sets the refresh flag of its side and the replay bit of its
+instrument at the resolution in f+2. An update entering in cycle u whose instrument has a fill
+handshaked in cycles u+1 to u+19 has outcome position. Its sizes may be stale, so it issues no
+new or replace and leaves the flags of those sides as they were, as given in `Sides not in
+flight`_ and `Sides in flight`_. The replay that the fill asked for recomputes the quote. A
+position load is not a fill. It sets no flag and no replay bit and starts no limit pull.
 
-If a filled order was fully filled, order entry rejects the following replace as unknown, and
-the next decision sends a new.
+If a filled order was fully filled, order entry rejects the following replace as unknown, which
+leaves the side not live, and the replay that the reject asks for sends a new.
 
-Owed cancels
-~~~~~~~~~~~~
+Fill-path limit pull
+~~~~~~~~~~~~~~~~~~~~
 
-Cancels are never dropped. The owed flags are set only on live sides, and a flag is cleared when
-its side stops being live. A scanner walks the flags in chunks of 64 sides (32 instruments) and
-tries the owed sides of a chunk one per cycle, lowest first. A side picked in cycle c is tried at
-the resolution in c+2, and its cancel is issued when, in that cycle, the side is still owed and
-not in flight, the update being resolved is of another instrument, at least three slots are
-free, and fewer than two entries wait in the release queue. The cancel carries the live quote,
-the current generation and sequence 0, and clears the owed flag. A side that is not issued waits
-until the scanner returns to its chunk.
+A fill that leaves the position past the soft limit pulls the exposure-increasing side at once,
+so the limits hold even while no update of the instrument can pass the pipeline. At step 3 of
+the resolution in f+3, let P be the position after the fill handshaked in f and soft_limit that
+of the record in effect for the instrument in cycle f+1 (the bank select as it is in f+1). If
+\|P\| > soft_limit, the exposure-increasing side (the bid when P > 0, the ask when P < 0) gets a
+forced cancel:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Side after steps 1 and 2
+     - Effect
+   * - In flight, whatever its request
+     - Cancel after ack set, forced
+   * - Live and not in flight
+     - Cancel owed set, forced (not counted owed)
+   * - Neither
+     - Nothing
+
+Owed cancels and the scanner
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Cancels are never dropped. A side counts as owed when it is live, not in flight, and its owed
+flag is set, or the kill is in effect, or its instrument is marked starved. The owed-cancel
+scanner walks all 2,048 sides continuously in 32 chunks of 64 sides (chunk n holds side indices
+64n to 64n+63), in order and wrapping from chunk 31 to chunk 0. The first visit, of chunk 0,
+begins in cycle 2049.
+
+A visit that begins in cycle v takes the sides of the chunk that count as owed at the start of
+v, m of them, and picks one per cycle, lowest side index first, in cycles v to v+m-1. The next
+visit begins in cycle v + max(m, 1). A side picked in cycle c is tried at step 5 of the
+resolution in c+2. Its cancel is issued when all of these hold:
+
+* the side still counts as owed after steps 1 to 4,
+* its instrument is not that of the update resolved in c+2,
+* the release queue held fewer than two entries at the start of c+2, counting the cancel that
+  step 1 issued in c+2.
+
+The cancel carries the live quote, the current generation and sequence 0, clears owed and keeps
+forced. It is counted starved when the instrument is marked starved. A side that is not issued
+waits for the next visit of its chunk. A full sweep is 32 consecutive visits.
 
 Token buckets
 ~~~~~~~~~~~~~
 
-Each instrument bucket is kept as the cycle F at which it is full again (48 bits, 0 after reset).
-For an update resolved in cycle t (counted from reset) with token_depth D and s =
-2^token_shift, the j-th token of the decision (j = 1 for the first side that takes one, 2 for
-the second) is available when D = 0, or when D >= j and F - t <= (D - j) * s. The bucket is
-written back as max(F, t) + taken * s, with taken = 0 when D = 0. A commit that changes
-token_shift while tokens are outstanding rescales the outstanding deficit.
+Each instrument bucket is kept as the cycle F at which it is full again (0 after reset). For an
+update resolved in cycle t (counted from reset) with token_depth D and s = 2^token_shift, the
+j-th token of the decision (j = 1 for the first side that takes one, 2 for the second) is
+available when D = 0, or when D >= j and F - t <= (D - j) * s. Every resolution writes the bucket
+of its instrument back as max(F, t) + taken * s, with taken = 0 when D = 0. A commit that
+changes token_shift while tokens are outstanding rescales the outstanding deficit.
+
+The engine holds F and t in CFG.time_bits (48) bits, which wrap. A bucket that no resolution has
+written for 2^(time_bits-2) cycles counts as full, so a long idle time never wraps into an empty
+bucket. Because (D - j) * s is below 2^39, the result always equals that of the formula above in
+unbounded integers.
 
 The global bucket holds a level L in 1/256 token (24 bits). A first token is available when
 GLOBAL_DEPTH is 0 or L >= 256, and a second when L >= 512. At the end of every cycle L becomes
@@ -1086,33 +1278,43 @@ min(GLOBAL_DEPTH * 256, L + GLOBAL_RATE) - 256 * taken. In the cycle after GLOBA
 value, L is set to GLOBAL_DEPTH * 256 instead, and while GLOBAL_DEPTH is 0, L is 0. Writing the
 value it already holds reloads nothing.
 
-Tokens are taken by a new or replace issued directly and by a pending quote stored without
-inherited tokens, the same number from both buckets. Cancels never take tokens.
+Tokens are taken only by a new or replace that a decision issues, the same number from both
+buckets. Cancels never take tokens.
 
-Output budget
-~~~~~~~~~~~~~
+Output budget and request queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The port sends one beat per cycle, and one update may need two requests. Direct requests wait in
-a direct queue (bid before ask), and released requests and owed cancels in a release queue,
-oldest first. In the resolution cycle t, let Q be the number of entries in the direct queue,
-S = 1 when Q = 0 or when Q = 1 and that entry was queued in t-1 (else 0), and G = 1 while the
-starvation guard is on (else 0). The k-th direct request of the update (k = 0 for the first,
-cancels included) is issued only when Q + k + S + G <= 2. Otherwise it is throttled, and a
-cancel becomes owed. The budget does not look at ``req_ready_i``. With the port ready in every
-cycle from t on, every issued request is valid no later than u+24.
+The port sends one beat per cycle, and one update may need two requests. Requests issued by
+decisions wait in a direct queue of 4 entries (bid before ask). Cancels issued by the ack path
+and by the scanner wait in a release queue of 16 entries, oldest first, the ack path's ahead of
+the scanner's in one cycle. A side counts as in flight from the cycle after the resolution that
+issues its request.
+
+In the resolution cycle t, let Q be the number of entries in the direct queue, S = 1 when Q = 0
+or when Q = 1 and that entry was queued in t-1 (else 0), and G = 1 while the starvation guard is
+on (else 0). The k-th direct request of the update (k = 0 for the first, cancels included) is
+issued only when Q + k + S + G <= 2. Otherwise it is throttled, and a cancel becomes owed. The
+budget does not look at ``req_ready_i``. With the port ready in every cycle from t on, every
+issued request is valid no later than u+24.
 
 The output register loads when it is empty or its beat handshakes. It takes the head of the
-release queue when that head can be sent and the direct queue is empty, holds only an entry
-queued in the cycle before, or has a head that cannot be sent. Otherwise it takes the direct
-head. A head cannot be sent when its slot was voided by the kill (it is removed without a beat),
-or when it is a new or replace while the kill is in effect. An entry that joins the release
-queue at the end of cycle e has waited 16 cycles from cycle e+16 on, and the starvation guard is
-on in every cycle in which the head of the release queue has waited that long.
+release queue when the direct queue is empty, holds only an entry queued in the cycle before, or
+has a new or replace at its head while the kill is in effect. Otherwise it takes the direct head.
+An entry that joins the release queue at the end of cycle e has waited 16 cycles from cycle e+16
+on, and the starvation guard is on in every cycle in which the head of the release queue has
+waited that long.
+
+Kill withdrawal. In every cycle w in which the kill is in effect and the head of the direct queue
+is a new or replace, that head is removed at the end of w without a beat (counted dropped). At
+step 6 of the resolution in w+1 its side leaves flight with live and refresh unchanged, both
+after-ack flags are cleared, the replay bit of the instrument is set, and a side that is live
+gets a forced cancel owed. A beat already valid on the port completes.
 
 Outcomes
 ~~~~~~~~
 
-Every accepted update is counted in exactly one outcome, the first of this list that applies:
+Every book update and every replay is counted in exactly one outcome at its resolution, the
+first of this list that applies:
 
 .. list-table::
    :header-rows: 1
@@ -1121,7 +1323,7 @@ Every accepted update is counted in exactly one outcome, the first of this list 
    * - Outcome
      - Condition
    * - stale
-     - The sequence verdict is stale
+     - The sequence verdict is stale, or the replay was dropped
    * - killed
      - The kill is in effect at the resolution
    * - mode off
@@ -1131,9 +1333,9 @@ Every accepted update is counted in exactly one outcome, the first of this list 
    * - position
      - A fill of the instrument was handshaked in cycles u+1 to u+19
    * - quoted
-     - At least one request was issued directly, cancels included
-   * - pending
-     - At least one pending entry was stored
+     - At least one request was issued, cancels included
+   * - in flight
+     - A side in flight had action new, replace or cancel against its request
    * - throttled
      - At least one side was throttled or made owed
    * - unchanged
@@ -1142,30 +1344,34 @@ Every accepted update is counted in exactly one outcome, the first of this list 
 Kill
 ----
 
-Writing 1 to KILL in cycle k stops quoting within 4 cycles. The kill is in effect from cycle k+2,
-and while it is in effect, in every cycle:
+Writing 1 to KILL in cycle k stops quoting within 4 cycles. The kill is in effect from cycle
+k+2. It acts lazily, because no path can rewrite 2,048 sides in one cycle. While it is in
+effect:
 
-* decisions issue and store nothing (outcome killed), while the scanner keeps running,
-* every live side is owed,
-* every pending quote becomes a pending cancel,
-* every slot whose request is a new or replace (queued, on the port or sent) and that has no
-  pending entry gets a pending cancel,
-* every pending cancel becomes a kill cancel, with the current generation and sequence 0,
-* a new or replace still queued is withdrawn. If its side is live, the slot's request becomes a
-  kill cancel with the live quote and keeps its place in the queue. Otherwise the slot is voided
-  (counted dropped) and freed when its entry reaches the head of its queue,
+* every decision is killed and issues nothing, sets no flag and no replay bit,
+* every live side that is not in flight counts as owed, so the scanner cancels it,
+* the ack path cancels a side that is live after its ack, and sets no replay bit for requote
+  after ack,
+* a new or replace at the head of the direct queue is withdrawn (`Output budget and request
+  queue`_),
 * the output register loads no new or replace.
 
 No new or replace beat becomes valid in cycle k+4 or later while the kill is in effect. A beat
-already on the port completes, and its ack releases the slot's pending cancel. The scanner sends
-the owed cancels as slots and beats free up, and backpressure on the request port only slows
-the sweep. A cancel rejected with reject (other) leaves the side live and owed, so the scanner
-sends it again.
+already on the port completes, and its ack leads to the cancel. Every cancel issued under the
+kill is forced. Backpressure on the request port only slows the sweep. A cancel rejected with
+reject (other) leaves the side live and owed, so it is sent again.
 
 Writing 0 to KILL clears STATUS kill at once. The kill stays in effect (STATUS kill draining)
-until the end of a cycle in which no side is owed, no slot holds a pending cancel and no slot's
-request is a kill cancel. Because every live side is owed while the kill is in effect, the drain
-ends only when every quote has been cancelled. Decisions resume after that.
+until the end of the first cycle in which all of these hold:
+
+* KILL is 0,
+* the scanner has completed a full sweep whose first visit began in k+2 or later,
+* no side is live, in flight or owed,
+* the direct queue, the release queue and the output register are empty.
+
+Decisions resolved after that cycle are no longer killed. Once the kill has drained, no side is
+live. Replay bits that were cleared by killed replays stay clear, so an instrument quotes again
+at its next book update or replay.
 
 Position commands
 -----------------
@@ -1191,8 +1397,9 @@ Counters
 
 Each counter is 32 bits wide and wraps. An event is visible to a read handshaked 2 or more
 cycles after the cycle in which the unit reports it, and outcomes are reported at the
-resolution in cycle u+21, so read counters after the engine has been idle for 40 cycles. When
-idle, accepted equals the sum of the nine outcome counters.
+resolution in cycle u+21, so read counters after the engine has been idle for 40 cycles (no
+handshake on any stream and no replay entering). When idle, accepted plus replays equals the
+sum of the nine outcome counters. Counter i is at address 0x100 + 4 * i.
 
 Writing 1 to CONTROL bit 0 clears every counter at the end of its handshake cycle. Events
 reported in the cycle before the handshake are lost, and events from the handshake cycle on are
@@ -1213,7 +1420,7 @@ counted.
    * - 0x104
      - 1
      - gap
-     - Updates with verdict gap
+     - Book updates with verdict gap
    * - 0x108
      - 2
      - out_stale
@@ -1228,8 +1435,8 @@ counted.
      - Outcome quoted
    * - 0x114
      - 5
-     - out_pending
-     - Outcome pending
+     - out_in_flight
+     - Outcome in flight
    * - 0x118
      - 6
      - out_unchanged
@@ -1252,24 +1459,24 @@ counted.
      - Outcome mode off
    * - 0x12C
      - 11
-     - superseded
-     - Pending entries replaced or cleared by a later decision
+     - replays
+     - Replays entering the pipeline, dropped ones included
    * - 0x130
      - 12
      - dropped
-     - Pending entries dropped without being sent (at an ack, a withdrawal or a fill)
+     - Cancels after ack that found the side not live, and kill withdrawals
    * - 0x134
      - 13
      - rejected
-     - Acks with a reject status that pass the slot check
+     - Acks with a reject status that pass the ack check
    * - 0x138
      - 14
      - released
-     - Pending entries sent after an ack, cancels included
+     - Cancels issued by the ack path
    * - 0x13C
      - 15
      - bad_ack
-     - Acks that fail the slot check
+     - Acks that fail the ack check
    * - 0x140
      - 16
      - requests
@@ -1286,6 +1493,14 @@ counted.
      - 19
      - owed
      - Cancels deferred by a decision to the owed flag
+   * - 0x150
+     - 20
+     - replay_dropped
+     - Replays dropped by the sequence check
+   * - 0x154
+     - 21
+     - starved
+     - Cancels issued by the scanner or the ack path for an instrument marked starved
 
 Where requests meet
 -------------------
@@ -1296,18 +1511,40 @@ Where requests meet
 
    * - Meeting
      - Outcome
-   * - Ack and decision on one slot in one resolution cycle
+   * - Ack and decision on one side in one resolution cycle
      - The ack is applied first, and the decision sees its result.
+   * - Ack and update of one side, the ack landing while the update is in stages 19 to 21
+     - An ack handshaked in a is seen by the decision resolved in t when a+2 <= t. An ack
+       handshaked in t-1 or t is applied after that decision, so the decision works against
+       the request in flight and its after-ack flags are handled by the ack.
    * - Ack and fill on one instrument in one resolution cycle
-     - The ack is applied first, so a pending quote it releases is sent, and the fill's drop
-       finds nothing.
+     - The ack is applied first, then the fill sets refresh and the replay bit.
    * - Fill and update on one instrument
-     - The update's snapshot includes fills with f <= u. Fills with u < f <= u+19 suppress its
-       new and replace requests.
+     - The update's snapshot includes fills with f <= u. Fills with u < f <= u+19 give outcome
+       position.
+   * - Fill and replay
+     - As for a book update, with u the replay's entry cycle. The fill sets the replay bit in
+       f+2, and that set survives a replay entering in f+2, so a later replay always sees the
+       fill.
+   * - Fill pull and a side in flight
+     - The pull comes after the ack and the fill of its cycle. It sets a forced cancel after ack
+       on a side still in flight, whatever its request, and a forced owed cancel on a side that
+       the ack of that cycle left live. A forced cancel after ack is cleared only by its ack.
    * - Fill and decision on one refresh flag
      - The fill's set wins.
-   * - Commit and update
-     - Updates accepted in cycle c+1 or later use the new record.
+   * - Replay and book update of one instrument, replay first
+     - Both are used. The replay does not change the sequence state, so the book update gets
+       the verdict it would get alone. The replay's decision comes first and the update's
+       decision sees it.
+   * - Replay and book update of one instrument, book update first
+     - A replay entering 1 to 3 cycles after a book update with verdict accepted or gap is
+       dropped (outcome stale) and sets the replay bit again. After a stale book update the
+       replay is passed.
+   * - Replay and book handshake in one cycle
+     - Never. The replay waits for a cycle without a book handshake.
+   * - Commit and update or replay
+     - Entries in cycle c+1 or later use the new record. The replay bits set at the end of c+1
+       survive an entry in c+1, so every flipped instrument is replayed under the new record.
    * - Stage command and update
      - They never interact, because stage writes only reach the inactive bank.
    * - Stage or commit while a command runs
@@ -1319,11 +1556,23 @@ Where requests meet
      - The command handshaked in p takes cycle p+1 of the fill path, with ``fill_ready_o`` low.
        Fills handshaked in p or earlier come before it and fills from p+2 on after it.
    * - Kill and decision in one resolution cycle
-     - The kill effects come last in the cycle. The decision of the first killed resolution
-       (k+2) already issues and stores nothing.
+     - The decision of the first killed resolution (k+2) already issues and sets nothing.
+   * - Kill and ack
+     - An ack applied in k+2 or later cancels its side if the side is live after it, even
+       without cancel after ack, and sets no replay bit for requote after ack. A reject still
+       sets the replay bit.
+   * - Kill and a queued new or replace
+     - Withdrawn at the head of the direct queue from k+2 on. A beat already valid on the port
+       completes and its ack leads to the cancel.
+   * - Starvation and update
+     - An entry of the instrument clears its mark at the end of the entry cycle. A scanner
+       cancel tried after that cycle finds the side no longer owed, unless its owed flag is set.
    * - Scanner and decision in one resolution cycle
      - The decision comes first. The scanner issues no cancel for the instrument being
        resolved.
+   * - Ack path and scanner in one cycle
+     - The ack path's cancel joins the release queue first and counts against the scanner's
+       limit.
    * - Error set and clear in one cycle
      - The bit stays set.
    * - Counter clear and event
@@ -1342,26 +1591,26 @@ Every request satisfies these at the port:
   produced it.
 * Every price of a new or replace is a multiple of the tick of its band in the record that the
   producing update used.
-* At most one request per side of an instrument is in flight, from its handshake to the
-  handshake of its ack.
-* Every request carries exactly one generation, that of its producing update, and the low 24
-  bits of that update's sequence number (a kill or scanner cancel carries the generation current
-  when it was created and sequence 0). A new or replace has the price and size of that update's
-  desired quote for its side. A cancel carries the price and size of the live quote.
+* At most one request per side of an instrument is in flight, from its issue to the application
+  of its ack.
+* Every request carries exactly one generation, that of its producing update or replay, and the
+  low 24 bits of that update's sequence number. A cancel from the ack path or the scanner
+  carries the generation current when it was issued and sequence 0. A new or replace has the
+  price and size of that update's desired quote for its side. A cancel carries the price and
+  size of the live quote.
 * A new goes only to a side that is not live and a replace only to a side that is live.
 * No new or replace beat becomes valid 4 or more cycles after a kill write.
+* A cancel is never dropped. A side that a decision, the ack path, the limit pull, the
+  starvation rule or the kill means to cancel stays owed or marked cancel after ack until its
+  cancel is issued or an ack leaves it not live.
+* Once the kill has drained, no side is live.
 
 Known limitations
 -----------------
 
-* The 64 slots cap the unacknowledged requests at 60 new and replace requests, with 4 slots held
-  in reserve for cancels.
-* An update whose requests are suppressed by a recent fill is not retried while the book stays
-  quiet. Refresh stays set and the next update of the instrument sends.
-* A request throttled by a token bucket or the output budget is not retried either. The live
-  quote stays as it was until the next update of the instrument.
 * Acks for requests sent before a reset are dropped as bad acks, so order entry must be reset
   with the engine.
-* The cycle count behind the instrument buckets is 48 bits wide and wraps after 2^48 cycles
-  (about 5.7 days at 575 MHz). The engine must be reset before that, or a bucket can stay empty for
-  up to one wrap.
+* A book stream that delivers a beat in every cycle holds replays off. A starved instrument then
+  loses its quotes rather than quoting on an old record, position or mode, and quotes again
+  when its replay or its next book update enters.
+* A replay requotes from the latest book record of its instrument, however old that record is.

@@ -123,26 +123,28 @@
 #define TMQ_REG_COUNTER_BASE 0x100u
 #define TMQ_REG_COUNTER(i)   (TMQ_REG_COUNTER_BASE + 4u * (i))
 
-#define TMQ_COUNTER_ACCEPTED      0u
-#define TMQ_COUNTER_GAP           1u
-#define TMQ_COUNTER_OUT_STALE     2u
-#define TMQ_COUNTER_OUT_NO_FAIR   3u
-#define TMQ_COUNTER_OUT_QUOTED    4u
-#define TMQ_COUNTER_OUT_PENDING   5u
-#define TMQ_COUNTER_OUT_UNCHANGED 6u
-#define TMQ_COUNTER_OUT_THROTTLED 7u
-#define TMQ_COUNTER_OUT_POSITION  8u
-#define TMQ_COUNTER_OUT_KILLED    9u
-#define TMQ_COUNTER_OUT_MODE_OFF  10u
-#define TMQ_COUNTER_SUPERSEDED    11u
-#define TMQ_COUNTER_DROPPED       12u
-#define TMQ_COUNTER_REJECTED      13u
-#define TMQ_COUNTER_RELEASED      14u
-#define TMQ_COUNTER_BAD_ACK       15u
-#define TMQ_COUNTER_REQUESTS      16u
-#define TMQ_COUNTER_ACKS          17u
-#define TMQ_COUNTER_FILLS         18u
-#define TMQ_COUNTER_OWED          19u
-#define TMQ_COUNTERS              20u
+#define TMQ_COUNTER_ACCEPTED       0u
+#define TMQ_COUNTER_GAP            1u
+#define TMQ_COUNTER_OUT_STALE      2u
+#define TMQ_COUNTER_OUT_NO_FAIR    3u
+#define TMQ_COUNTER_OUT_QUOTED     4u
+#define TMQ_COUNTER_OUT_IN_FLIGHT  5u
+#define TMQ_COUNTER_OUT_UNCHANGED  6u
+#define TMQ_COUNTER_OUT_THROTTLED  7u
+#define TMQ_COUNTER_OUT_POSITION   8u
+#define TMQ_COUNTER_OUT_KILLED     9u
+#define TMQ_COUNTER_OUT_MODE_OFF   10u
+#define TMQ_COUNTER_REPLAYS        11u
+#define TMQ_COUNTER_DROPPED        12u
+#define TMQ_COUNTER_REJECTED       13u
+#define TMQ_COUNTER_RELEASED       14u
+#define TMQ_COUNTER_BAD_ACK        15u
+#define TMQ_COUNTER_REQUESTS       16u
+#define TMQ_COUNTER_ACKS           17u
+#define TMQ_COUNTER_FILLS          18u
+#define TMQ_COUNTER_OWED           19u
+#define TMQ_COUNTER_REPLAY_DROPPED 20u
+#define TMQ_COUNTER_STARVED        21u
+#define TMQ_COUNTERS               22u
 
 #endif
