@@ -712,8 +712,9 @@ meets the update at a fixed offset from u.
      - Updates with u >= c+1 see the new record. Replay bits of the instruments whose bank
        select flips are set at the end of c+1. GENERATION reads the new value from c+2.
    * - KILL write of 1 in cycle k
-     - In effect from k+2. Decisions resolved in k+2 or later are killed. No new or replace
-       beat is valid in k+4 or later.
+     - In effect from k+2. Decisions resolved in k+2 or later are killed, and queued new and
+       replace requests are withdrawn from k+2. No new or replace beat is valid in k+4 or
+       later.
    * - Stale book update or dropped replay entering in cycle u
      - Replay bit of the instrument set at the end of u+3.
    * - Starvation tick
@@ -820,8 +821,7 @@ handshake. The following rules hold:
 * A held record is discarded when a book update of its instrument writes the book store.
 * An instrument with no book update accepted since reset is never replayed. Its bit stays set
   until its first book update enters.
-* A replay enters only while the bit of its instrument is set, and at most one replay enters
-  per cycle.
+* At most one replay enters per cycle.
 
 The specification does not fix how long a set bit waits for its pick and its book store read.
 The ingress reports every entry, book update or replay, with its instrument on
@@ -1253,8 +1253,9 @@ resolution in c+2. Its cancel is issued when all of these hold:
 * the release queue held fewer than two entries at the start of c+2, counting the cancel that
   step 1 issued in c+2.
 
-The cancel carries the live quote, the current generation and sequence 0, clears owed and keeps
-forced. It is counted starved when the instrument is marked starved. A side that is not issued
+The cancel carries the live quote, the current generation and sequence 0, and clears owed. It
+sets forced when the kill is in effect or the instrument is marked starved, and keeps it
+otherwise. It is counted starved when the instrument is marked starved. A side that is not issued
 waits for the next visit of its chunk. A full sweep is 32 consecutive visits.
 
 Token buckets
@@ -1591,8 +1592,8 @@ Every request satisfies these at the port:
   produced it.
 * Every price of a new or replace is a multiple of the tick of its band in the record that the
   producing update used.
-* At most one request per side of an instrument is in flight, from its issue to the application
-  of its ack.
+* At most one request per side of an instrument is in flight. A side's request is issued only
+  after the ack of its previous request has handshaked.
 * Every request carries exactly one generation, that of its producing update or replay, and the
   low 24 bits of that update's sequence number. A cancel from the ack path or the scanner
   carries the generation current when it was issued and sequence 0. A new or replace has the
