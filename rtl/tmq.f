@@ -9,6 +9,7 @@ rtl/tmq_reset_sync.sv
 rtl/tmq_skid.sv
 rtl/tmq_fifo.sv
 rtl/tmq_lzc.sv
+rtl/tmq_ingress_replay.sv
 rtl/tmq_ingress.sv
 rtl/tmq_recip.sv
 rtl/tmq_fairvalue.sv

@@ -71,6 +71,12 @@ module tmq_top
   logic [15:0]                  global_depth;
   logic [8:0]                   global_rate;
 
+  logic                         replay_pick_valid;
+  logic                         replay_pick_ready;
+  logic [INSTR_W-1:0]           replay_pick_instrument;
+  entry_evt_t                   entry;
+  replay_drop_t                 replay_drop;
+
   upd_t                         upd_s1;
   verdict_t                     verdict_s3;
   fv_t                          fv_s9;
@@ -125,12 +131,21 @@ module tmq_top
     .book_i         (book_i),
     .bank_select_i  (bank_select),
     .generation_i   (generation),
+    .replay_pick_valid_i      (replay_pick_valid),
+    .replay_pick_ready_o      (replay_pick_ready),
+    .replay_pick_instrument_i (replay_pick_instrument),
     .init_active_o  (init_active),
     .init_index_o   (init_index),
+    .entry_o        (entry),
     .upd_o          (upd_s1),
     .verdict_o      (verdict_s3),
+    .replay_drop_o  (replay_drop),
     .events_o       (ingress_events)
   );
+
+  // No replay picks until the decision's scanner drives them
+  assign replay_pick_valid      = 1'b0;
+  assign replay_pick_instrument = '0;
 
   // Reciprocal
   tmq_recip #(
