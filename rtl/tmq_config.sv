@@ -49,6 +49,9 @@ module tmq_config
     input  logic                              dec_slice_read_i,
     input  logic        [          INSTR_W:0] dec_slice_addr_i,
     output dec_slice_t                        dec_slice_o,
+    input  logic                              fill_slice_read_i,
+    input  logic        [          INSTR_W:0] fill_slice_addr_i,
+    output fill_slice_t                       fill_slice_o,
     output logic                              pos_cmd_valid_o,
     output pos_cmd_t                          pos_cmd_o,
     input  logic                              pos_read_valid_i,
@@ -154,6 +157,7 @@ module tmq_config
   inv_slice_t                                  inv_write;
   cons_slice_t                                 cons_write;
   dec_slice_t                                  dec_write;
+  fill_slice_t                                 fill_write;
 
   // Position commands
   logic signed  [          QTY_W-1:0]          pos_value;
@@ -502,6 +506,8 @@ module tmq_config
     dec_write.threshold = derived_record.threshold;
     dec_write.token_depth = derived_record.token_depth;
     dec_write.token_shift = derived_record.token_shift;
+
+    fill_write.soft_limit = derived_record.soft_limit;
   end
 
   // Slice stores, two copies each
@@ -571,6 +577,23 @@ module tmq_config
       .read_i       (dec_slice_read_i),
       .read_addr_i  (dec_slice_addr_i),
       .slice_o      (dec_slice_o)
+  );
+
+  tmq_config_store #(
+      .CFG    (CFG),
+      .slice_t(fill_slice_t)
+  ) u_fill_store (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .init_active_i(init_active_i),
+      .init_index_i (init_index_i),
+      .write_i      (slice_write),
+      .write_copy_i (slice_write_copy),
+      .write_addr_i (slice_write_addr),
+      .write_data_i (fill_write),
+      .read_i       (fill_slice_read_i),
+      .read_addr_i  (fill_slice_addr_i),
+      .slice_o      (fill_slice_o)
   );
 
   // Commit one cycle after the handshake, then guard the old bank

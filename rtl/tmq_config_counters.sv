@@ -58,4 +58,10 @@ module tmq_config_counters
   ))
   else $error("tmq_config_counters: accepted events not counted at index 0");
 
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    events_q.starved != '0 && !clear_i |=> count_q[COUNTERS-1] != $past(
+      count_q[COUNTERS-1]
+  ))
+  else $error("tmq_config_counters: starved events not counted at the last index");
+
 endmodule

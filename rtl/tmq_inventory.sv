@@ -6,31 +6,36 @@ module tmq_inventory
     parameter cfg_t CFG = CFG_DEFAULT,
     parameter type fill_t = tmq_pkg::fill_t
 ) (
-    input  logic                     clk,
+    input  logic                              clk,
     // verilator lint_off SYNCASYNCNET
     // The assertions sample rst_ni synchronously in their disable condition.
-    input  logic                     rst_ni,
+    input  logic                              rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                     init_active_i,
-    input  logic        [INIT_W-1:0] init_index_i,
-    input  logic                     fill_valid_i,
-    output logic                     fill_ready_o,
-    input  fill_t                    fill_i,
-    input  logic                     pos_cmd_valid_i,
-    input  pos_cmd_t                 pos_cmd_i,
-    output logic                     pos_read_valid_o,
-    output logic signed [ QTY_W-1:0] pos_read_value_o,
+    input  logic                              init_active_i,
+    input  logic        [         INIT_W-1:0] init_index_i,
+    input  logic                              fill_valid_i,
+    output logic                              fill_ready_o,
+    input  fill_t                             fill_i,
+    input  logic                              pos_cmd_valid_i,
+    input  pos_cmd_t                          pos_cmd_i,
+    output logic                              pos_read_valid_o,
+    output logic signed [          QTY_W-1:0] pos_read_value_o,
+    input  logic        [CFG.instruments-1:0] bank_select_i,
+    output logic                              fill_slice_read_o,
+    output logic        [          INSTR_W:0] fill_slice_addr_o,
+    input  fill_slice_t                       fill_slice_i,
+    output pull_evt_t                         pull_evt_o,
     // The book levels reach this unit only through the fair value
     /* verilator lint_off UNUSEDSIGNAL */
-    input  upd_t                     upd_i,
+    input  upd_t                              upd_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  fv_t                      fv_i,
-    output logic                     slice_read_o,
-    output logic        [ INSTR_W:0] slice_addr_o,
-    input  inv_slice_t               slice_i,
-    output fill_evt_t                fill_evt_o,
-    output inv_t                     inv_o,
-    output events_t                  events_o
+    input  fv_t                               fv_i,
+    output logic                              slice_read_o,
+    output logic        [          INSTR_W:0] slice_addr_o,
+    input  inv_slice_t                        slice_i,
+    output fill_evt_t                         fill_evt_o,
+    output inv_t                              inv_o,
+    output events_t                           events_o
 );
 
   localparam int unsigned HALF = QTY_W / 2;
@@ -267,6 +272,11 @@ module tmq_inventory
       .pos_read_valid_o (pos_read_valid_o),
       .pos_read_value_o (pos_read_value_o),
       .fill_evt_o       (fill_evt_o),
+      .bank_select_i    (bank_select_i),
+      .slice_read_o     (fill_slice_read_o),
+      .slice_addr_o     (fill_slice_addr_o),
+      .slice_i          (fill_slice_i),
+      .pull_evt_o       (pull_evt_o),
       .snap_read_i      (upd_i.ctx.valid),
       .snap_instrument_i(upd_i.ctx.instrument),
       .snap_position_o  (snapshot)

@@ -6,29 +6,35 @@ module tmq_inventory_fill
     parameter cfg_t CFG = CFG_DEFAULT,
     parameter type fill_t = tmq_pkg::fill_t
 ) (
-    input  logic                      clk,
+    input  logic                              clk,
     // verilator lint_off SYNCASYNCNET
     // The assertions sample rst_ni synchronously in their disable condition.
-    input  logic                      rst_ni,
+    input  logic                              rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                      init_active_i,
-    input  logic        [ INIT_W-1:0] init_index_i,
-    input  logic                      fill_valid_i,
-    output logic                      fill_ready_o,
-    input  fill_t                     fill_i,
-    input  logic                      pos_cmd_valid_i,
-    input  pos_cmd_t                  pos_cmd_i,
-    output logic                      pos_read_valid_o,
-    output logic signed [  QTY_W-1:0] pos_read_value_o,
-    output fill_evt_t                 fill_evt_o,
-    input  logic                      snap_read_i,
-    input  logic        [INSTR_W-1:0] snap_instrument_i,
-    output logic signed [  QTY_W-1:0] snap_position_o
+    input  logic                              init_active_i,
+    input  logic        [         INIT_W-1:0] init_index_i,
+    input  logic                              fill_valid_i,
+    output logic                              fill_ready_o,
+    input  fill_t                             fill_i,
+    input  logic                              pos_cmd_valid_i,
+    input  pos_cmd_t                          pos_cmd_i,
+    output logic                              pos_read_valid_o,
+    output logic signed [          QTY_W-1:0] pos_read_value_o,
+    output fill_evt_t                         fill_evt_o,
+    input  logic        [CFG.instruments-1:0] bank_select_i,
+    output logic                              slice_read_o,
+    output logic        [          INSTR_W:0] slice_addr_o,
+    input  fill_slice_t                       slice_i,
+    output pull_evt_t                         pull_evt_o,
+    input  logic                              snap_read_i,
+    input  logic        [        INSTR_W-1:0] snap_instrument_i,
+    output logic signed [          QTY_W-1:0] snap_position_o
 );
 
   localparam int unsigned ADDR_W = $clog2(CFG.instruments);
   localparam logic signed [QTY_W-1:0] POS_MAX = {1'b0, {(QTY_W - 1) {1'b1}}};
   localparam logic signed [QTY_W-1:0] POS_MIN = {1'b1, {(QTY_W - 1) {1'b0}}};
+  localparam int unsigned LIMIT_W = QTY_W + 2;
 
   typedef enum logic [1:0] {
     OP_FILL = 2'd0,
@@ -44,32 +50,41 @@ module tmq_inventory_fill
     logic signed [QTY_W-1:0] value;
   } op_t;
 
-  logic                     init_active_q;
-  logic                     ready_q;
-  logic                     fill_take;
-  op_t                      op_d;
-  op_t                      op_q;
-  logic        [ADDR_W-1:0] op_address;
+  logic                      init_active_q;
+  logic                      ready_q;
+  logic                      fill_take;
+  op_t                       op_d;
+  op_t                       op_q;
+  logic        [ ADDR_W-1:0] op_address;
 
-  logic signed [ QTY_W-1:0] ram_a_rdata;
-  logic                     forward;
-  logic signed [ QTY_W-1:0] current;
-  logic signed [   QTY_W:0] sum;
-  logic signed [ QTY_W-1:0] saturated;
-  logic signed [ QTY_W-1:0] next_position;
-  logic                     op_write;
+  logic signed [  QTY_W-1:0] ram_a_rdata;
+  logic                      forward;
+  logic signed [  QTY_W-1:0] current;
+  logic signed [    QTY_W:0] sum;
+  logic signed [  QTY_W-1:0] saturated;
+  logic signed [  QTY_W-1:0] next_position;
+  logic                      op_write;
 
-  logic                     last_valid_q;
-  logic        [ADDR_W-1:0] last_address_q;
-  logic signed [ QTY_W-1:0] last_value_q;
+  logic                      last_valid_q;
+  logic        [ ADDR_W-1:0] last_address_q;
+  logic signed [  QTY_W-1:0] last_value_q;
 
-  logic                     init_write;
-  logic                     ram_we;
-  logic        [ADDR_W-1:0] ram_waddr;
-  logic signed [ QTY_W-1:0] ram_wdata;
+  logic                      init_write;
+  logic                      ram_we;
+  logic        [ ADDR_W-1:0] ram_waddr;
+  logic signed [  QTY_W-1:0] ram_wdata;
 
-  logic                     read_valid_q;
-  logic signed [ QTY_W-1:0] read_value_q;
+  logic                      read_valid_q;
+  logic signed [  QTY_W-1:0] read_value_q;
+
+  logic                      fill_op;
+  logic                      check_q;
+  logic        [INSTR_W-1:0] check_instrument_q;
+  logic signed [LIMIT_W-1:0] limit;
+  logic signed [LIMIT_W-1:0] position;
+  logic                      over_long;
+  logic                      over_short;
+  pull_evt_t                 pull_q;
 
   // Open the port once the sweep has run
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -196,9 +211,50 @@ module tmq_inventory_fill
   assign pos_read_value_o = read_value_q;
 
   // Report each fill in the cycle after its handshake
-  assign fill_evt_o.valid = op_q.valid && (op_q.kind == OP_FILL);
+  assign fill_op = op_q.valid && (op_q.kind == OP_FILL);
+  assign fill_evt_o.valid = fill_op;
   assign fill_evt_o.instrument = op_q.instrument;
   assign fill_evt_o.side = op_q.side;
+
+  // Read the soft limit under the bank select of the cycle after the handshake
+  assign slice_read_o = fill_op;
+  assign slice_addr_o = {bank_select_i[op_address], op_q.instrument};
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_q <= 1'b0;
+    end else begin
+      check_q <= fill_op;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_op) begin
+      check_instrument_q <= op_q.instrument;
+    end
+  end
+
+  // Compare the new position against both signs of the limit in parallel. The position register
+  // last_value_q holds the fill's result in this cycle.
+  assign limit = LIMIT_W'(slice_i.soft_limit);
+  assign position = LIMIT_W'(last_value_q);
+  assign over_long = position > limit;
+  assign over_short = position + limit < 0;
+
+  // Pull the exposure-increasing side, seen by the resolution three cycles after the handshake
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pull_q <= '0;
+    end else begin
+      pull_q.valid <= check_q && (over_long || over_short);
+      if (check_q) begin
+        pull_q.instrument <= check_instrument_q;
+        pull_q.side       <= over_long ? SIDE_BID : SIDE_ASK;
+      end
+    end
+  end
+
+  assign pull_evt_o = pull_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -234,6 +290,28 @@ module tmq_inventory_fill
 
   a_event_needs_fill :
   assert property (@(posedge clk) disable iff (!rst_ni) fill_evt_o.valid |-> $past(fill_take));
+
+  a_pull_needs_fill :
+  assert property (@(posedge clk) disable iff (!rst_ni) pull_evt_o.valid |-> $past(
+      fill_evt_o.valid, 2
+  ) && pull_evt_o.instrument == $past(
+      fill_evt_o.instrument, 2
+  ))
+  else $error("pull without a fill two cycles before");
+
+  a_pull_one_sign :
+  assert property (@(posedge clk) disable iff (!rst_ni) check_q |-> !(over_long && over_short))
+  else $error("position past the soft limit on both sides");
+
+  a_pull_side :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    check_q && (over_long || over_short) |=> pull_evt_o.valid && (pull_evt_o.side == SIDE_BID) == ($past(
+      last_value_q
+  ) > 0))
+  else $error("pull on the wrong side");
+
+  a_slice_read_fill :
+  assert property (@(posedge clk) disable iff (!rst_ni) slice_read_o |-> fill_evt_o.valid);
 `endif
 
 endmodule

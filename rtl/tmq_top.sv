@@ -99,6 +99,9 @@ module tmq_top
   logic                         dec_slice_read;
   logic [INSTR_W:0]             dec_slice_addr;
   dec_slice_t                   dec_slice;
+  logic                         fill_slice_read;
+  logic [INSTR_W:0]             fill_slice_addr;
+  fill_slice_t                  fill_slice;
 
   pos_cmd_t                     pos_cmd;
   logic                         pos_cmd_valid;
@@ -106,6 +109,7 @@ module tmq_top
   logic signed [QTY_W-1:0]      pos_read_value;
 
   fill_evt_t                    fill_evt;
+  pull_evt_t                    pull_evt;
 
   events_t                      ingress_events;
   events_t                      inventory_events;
@@ -191,6 +195,11 @@ module tmq_top
     .pos_cmd_i         (pos_cmd),
     .pos_read_valid_o  (pos_read_valid),
     .pos_read_value_o  (pos_read_value),
+    .bank_select_i     (bank_select),
+    .fill_slice_read_o (fill_slice_read),
+    .fill_slice_addr_o (fill_slice_addr),
+    .fill_slice_i      (fill_slice),
+    .pull_evt_o        (pull_evt),
     .upd_i             (upd_s1),
     .fv_i              (fv_s9),
     .slice_read_o      (inv_slice_read),
@@ -292,6 +301,9 @@ module tmq_top
     .dec_slice_read_i   (dec_slice_read),
     .dec_slice_addr_i   (dec_slice_addr),
     .dec_slice_o        (dec_slice),
+    .fill_slice_read_i  (fill_slice_read),
+    .fill_slice_addr_i  (fill_slice_addr),
+    .fill_slice_o       (fill_slice),
     .pos_cmd_valid_o    (pos_cmd_valid),
     .pos_cmd_o          (pos_cmd),
     .pos_read_valid_i   (pos_read_valid),
