@@ -45,74 +45,73 @@ module tmq_ingress
     logic [SEQ_W-1:0] last;
   } seq_state_t;
 
-  logic                       handshake;
-  logic                       inject;
-  book_t                      replay_book;
+  logic                     handshake;
+  logic                     inject;
+  book_t                    replay_book;
 
   // Initialization sweep
-  logic                       init_active;
-  logic         [ INIT_W-1:0] init_index;
-  logic                       ready;
+  logic                     init_active;
+  logic       [ INIT_W-1:0] init_index;
+  logic                     ready;
 
   // Stage 0
-  logic                       valid_s0;
-  logic                       replay_s0;
+  logic                     valid_s0;
+  logic                     replay_s0;
   // verilator lint_off UNUSEDSIGNAL
   // The reserved bits of the book record are registered with it and never read.
-  book_t                      book_s0;
+  book_t                    book_s0;
   // verilator lint_on UNUSEDSIGNAL
 
   // Stage 1
-  logic                       valid_s1;
-  logic                       older_same_s1;
-  upd_t                       upd_s1;
+  logic                     valid_s1;
+  logic                     older_same_s1;
+  upd_t                     upd_s1;
 
   // Stage 2
-  logic                       valid_s2;
-  logic                       replay_s2;
-  logic         [INSTR_W-1:0] instrument_s2;
-  logic         [  SEQ_W-1:0] sequence_s2;
+  logic                     valid_s2;
+  logic                     replay_s2;
+  logic       [INSTR_W-1:0] instrument_s2;
+  logic       [  SEQ_W-1:0] sequence_s2;
   // verilator lint_off ASCRANGE
   // Levels keep the order of the port record, level 1 at index 0.
-  level_t       [        0:2] bid_s2;
-  level_t       [        0:2] ask_s2;
+  level_t     [        0:2] bid_s2;
+  level_t     [        0:2] ask_s2;
   // verilator lint_on ASCRANGE
-  logic                       prev_same_s2;
-  logic         [  SEQ_W-1:0] diff_prev_s2;
-  logic                       older_seen_s2;
-  logic         [  SEQ_W-1:0] diff_older_s2;
+  logic                     prev_same_s2;
+  logic       [  SEQ_W-1:0] diff_prev_s2;
+  logic                     older_seen_s2;
+  logic       [  SEQ_W-1:0] diff_older_s2;
 
   // Stage 3
-  logic                       valid_s3;
-  logic                       write_s3;
-  logic         [INSTR_W-1:0] instrument_s3;
-  logic         [  SEQ_W-1:0] sequence_s3;
-  verdict_t                   verdict_s3;
-  replay_drop_t               replay_drop_s3;
+  logic                     valid_s3;
+  logic                     write_s3;
+  logic       [INSTR_W-1:0] instrument_s3;
+  logic       [  SEQ_W-1:0] sequence_s3;
+  verdict_t                 verdict_s3;
 
   // Sequence RAM ports
-  logic                       ram_we;
-  logic         [ ADDR_W-1:0] ram_waddr;
-  seq_state_t                 ram_wdata;
-  logic                       ram_re;
-  logic         [ ADDR_W-1:0] ram_raddr;
-  seq_state_t                 ram_rdata;
+  logic                     ram_we;
+  logic       [ ADDR_W-1:0] ram_waddr;
+  seq_state_t               ram_wdata;
+  logic                     ram_re;
+  logic       [ ADDR_W-1:0] ram_raddr;
+  seq_state_t               ram_rdata;
 
   // Stage 2 logic
-  logic                       prev_same;
-  logic                       older_hit;
-  seq_state_t                 older_state;
+  logic                     prev_same;
+  logic                     older_hit;
+  seq_state_t               older_state;
 
   // Stage 3 logic
-  logic                       use_prev;
-  logic                       seen;
-  logic         [  SEQ_W-1:0] diff;
-  logic                       newer;
-  logic                       match;
-  logic                       stale;
-  logic                       gap;
-  logic                       write;
-  logic                       drop;
+  logic                     use_prev;
+  logic                     seen;
+  logic       [  SEQ_W-1:0] diff;
+  logic                     newer;
+  logic                     match;
+  logic                     stale;
+  logic                     gap;
+  logic                     write;
+  logic                     drop;
 
   assign handshake = book_valid_i && book_ready_o;
 
@@ -270,22 +269,19 @@ module tmq_ingress
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_s3       <= 1'b0;
-      write_s3       <= 1'b0;
-      verdict_s3     <= '0;
-      replay_drop_s3 <= '0;
+      valid_s3   <= 1'b0;
+      write_s3   <= 1'b0;
+      verdict_s3 <= '0;
     end else begin
-      valid_s3             <= valid_s2;
-      write_s3             <= write;
-      verdict_s3.valid     <= valid_s2;
-      verdict_s3.stale     <= valid_s2 && stale;
-      verdict_s3.gap       <= valid_s2 && gap;
-      replay_drop_s3.valid <= drop;
-      if (drop) begin
-        replay_drop_s3.instrument <= instrument_s2;
-      end
+      valid_s3         <= valid_s2;
+      write_s3         <= write;
+      verdict_s3.valid <= valid_s2;
+      verdict_s3.stale <= valid_s2 && stale;
+      verdict_s3.gap   <= valid_s2 && gap;
     end
   end
+
+  assign verdict_o = verdict_s3;
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
@@ -294,8 +290,10 @@ module tmq_ingress
     end
   end
 
-  assign verdict_o     = verdict_s3;
-  assign replay_drop_o = replay_drop_s3;
+  // Report stale book updates and dropped replays in their stage 3 cycle, so the decision sets
+  // the replay bit again at its end. Their entry cleared the bit, and no quote follows them.
+  assign replay_drop_o.valid      = valid_s2 && stale;
+  assign replay_drop_o.instrument = instrument_s2;
 
   // Write accepted state, or zero during the sweep
   always_comb begin
@@ -377,9 +375,15 @@ module tmq_ingress
   ))
   else $error("tmq_ingress: replay counted as a gap");
 
-  // Dropped replays are reported with their stale verdict
-  assert property (@(posedge clk) disable iff (!rst_ni) replay_drop_o.valid |-> verdict_o.stale)
-  else $error("tmq_ingress: replay drop without a stale verdict");
+  // Every stale verdict was reported in the cycle before
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    replay_drop_o.valid |=> verdict_o.valid && verdict_o.stale)
+  else $error("tmq_ingress: drop report without a stale verdict");
+
+  assert property (@(posedge clk) disable iff (!rst_ni) verdict_o.stale |-> $past(
+      replay_drop_o.valid
+  ))
+  else $error("tmq_ingress: stale verdict without a drop report");
 
   // Replays enter only into a cycle without a book handshake
   assert property (@(posedge clk) disable iff (!rst_ni) inject |-> !handshake)
