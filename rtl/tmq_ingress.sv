@@ -178,9 +178,6 @@ module tmq_ingress
   assign entry_o.instrument = book_s0.instrument;
 
   // Stage 1: read sequence state, sample bank and generation
-  assign ram_re             = valid_s0;
-  assign ram_raddr          = ADDR_W'(book_s0.instrument);
-
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_s1 <= 1'b0;
@@ -188,6 +185,9 @@ module tmq_ingress
       valid_s1 <= valid_s0;
     end
   end
+
+  assign ram_re    = valid_s0;
+  assign ram_raddr = ADDR_W'(book_s0.instrument);
 
   always_ff @(posedge clk) begin
     if (valid_s0) begin
