@@ -13,6 +13,17 @@ TOP := tmq_top
 TB_TOP := tmq_tb
 RECIP_TB_TOP := tmq_recip_tb
 RECIP_SOURCES := rtl/tmq_pkg.sv rtl/tmq_recip_coeff_pkg.sv rtl/tmq_recip.sv dv/unit/tmq_recip_tb.sv
+TOKENS_TB_TOP := tmq_decision_tokens_tb
+TOKENS_SOURCES := rtl/tmq_pkg.sv rtl/tmq_ram_pkg.sv rtl/tmq_ram_1r1w.sv -f $(MACROS_F) \
+  rtl/tmq_decision_tokens.sv dv/unit/tmq_decision_tokens_tb.sv
+REPLAY_TB_TOP := tmq_decision_replay_tb
+REPLAY_SOURCES := rtl/tmq_pkg.sv rtl/tmq_decision_replay.sv dv/unit/tmq_decision_replay_tb.sv
+
+# Unit testbenches, each top with its sources
+UNIT_TOPS := $(RECIP_TB_TOP) $(TOKENS_TB_TOP) $(REPLAY_TB_TOP)
+$(RECIP_TB_TOP)_SOURCES := $(RECIP_SOURCES)
+$(TOKENS_TB_TOP)_SOURCES := $(TOKENS_SOURCES)
+$(REPLAY_TB_TOP)_SOURCES := $(REPLAY_SOURCES)
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -47,20 +58,36 @@ lint:
 	@echo "lint: $(RECIP_TB_TOP)"
 	$(VERILATOR_LINT) --top-module $(RECIP_TB_TOP) $(RECIP_SOURCES)
 	$(SLANG_LINT) --top $(RECIP_TB_TOP) $(RECIP_SOURCES)
+	@echo "lint: $(TOKENS_TB_TOP)"
+	$(VERILATOR_LINT) --top-module $(TOKENS_TB_TOP) $(TOKENS_SOURCES)
+	$(SLANG_LINT) --top $(TOKENS_TB_TOP) $(TOKENS_SOURCES)
+	@echo "lint: $(REPLAY_TB_TOP)"
+	$(VERILATOR_LINT) --top-module $(REPLAY_TB_TOP) $(REPLAY_SOURCES)
+	$(SLANG_LINT) --top $(REPLAY_TB_TOP) $(REPLAY_SOURCES)
 	@echo "lint: $(TB_TOP)"
 	$(VERILATOR_LINT) --top-module $(TB_TOP) -f $(RTL_F) -f $(MACROS_F) -f $(TB_F)
 	$(SLANG_LINT) --top $(TB_TOP) -f $(RTL_F) -f $(MACROS_F) -f $(TB_F)
-	@echo "lint: 3 builds clean"
+	@echo "lint: 5 builds clean"
+
+# Run one unit testbench and add its closing line to the running sums. A bench that exits with
+# an error or prints no closing line counts one failure more.
+define unit_bench
+echo "test: $(1)"; \
+log=$(BUILD)/test/$(1).log; \
+$(SIM_RUN) --top $(1) $(2) 2>&1 | tee $$log && status=0 || status=1; \
+summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1 || true); \
+read bench_pass _ bench_fail _ <<< "$${summary//,/}"; \
+bench_pass=$${bench_pass:-0}; bench_fail=$${bench_fail:-0}; \
+if [ -z "$$summary" ] || [ "$$status" -ne 0 ]; then bench_fail=$$((bench_fail + 1)); fi; \
+unit_pass=$$((unit_pass + bench_pass)); unit_fail=$$((unit_fail + bench_fail));
+endef
 
 unit:
 	@mkdir -p $(BUILD)/test
-	@echo "test: $(RECIP_TB_TOP) exhaustive sweep"
-	@log=$(BUILD)/test/$(RECIP_TB_TOP).log; \
-	  $(SIM_RUN) --top $(RECIP_TB_TOP) $(RECIP_SOURCES) 2>&1 | tee $$log && status=0 || status=1; \
-	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1 || true); \
-	  read unit_pass _ unit_fail _ <<< "$${summary//,/}"; \
-	  if [ -z "$$summary" ] || [ "$$status" -ne 0 ]; then unit_pass=$${unit_pass:-0}; unit_fail=$$(( $${unit_fail:-0} + 1 )); fi; \
+	@unit_pass=0; unit_fail=0; \
+	  $(foreach top,$(UNIT_TOPS),$(call unit_bench,$(top),$($(top)_SOURCES))) \
 	  echo "$$unit_pass $$unit_fail" > $(BUILD)/test/unit.count; \
+	  echo "test: unit benches $$unit_pass passed, $$unit_fail failed"; \
 	  [ "$$unit_fail" -eq 0 ]
 
 # Sum the unit test and the top-level list into one closing line
