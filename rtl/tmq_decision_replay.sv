@@ -46,6 +46,7 @@ module tmq_decision_replay
   logic [           AW-1:0] taken_q;
 
   logic [  INSTRUMENTS-1:0] entry_hit;
+  logic [  INSTRUMENTS-1:0] flipped;
   logic [  INSTRUMENTS-1:0] set_now;
   logic [  INSTRUMENTS-1:0] clean;
   logic [  INSTRUMENTS-1:0] bits_next;
@@ -76,9 +77,11 @@ module tmq_decision_replay
   end
 
   // Decode the events of this cycle
+  assign flipped = bank_select_i ^ bank_select_q;
+
   always_comb begin
     entry_hit = '0;
-    set_now   = bank_select_i ^ bank_select_q;
+    set_now   = '0;
     if (entry_i.valid) begin
       entry_hit[AW'(entry_i.instrument)] = 1'b1;
     end
@@ -92,13 +95,14 @@ module tmq_decision_replay
     end
   end
 
-  // An entry arrives a cycle after it entered the pipeline, so it clears the bit unless a set in
-  // that same entry cycle won over it
+  // An entry is reported in the cycle after its entry cycle, so it clears the bit unless a set
+  // of that entry cycle won over it. A flip of bank select is seen a cycle after the commit sets
+  // the bit, so it counts as a set of the entry cycle reported now.
   assign clean     = bits_q & ~(entry_hit & ~set_last_q);
-  assign bits_next = clean | set_now;
+  assign bits_next = clean | set_now | flipped;
 
-  // Count the epoch from the end of initialization
-  assign tick      = epoch_q == EPOCH_W'(CFG.replay_epoch - 1);
+  // Tick in the first cycle after initialization and every epoch after it
+  assign tick      = epoch_q == '0;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,11 +125,12 @@ module tmq_decision_replay
       bank_select_q <= bank_select_i;
       epoch_q       <= epoch_q + EPOCH_W'(1);
 
-      // Mark what stayed set from the last tick to this one with no entry in between. The entry
-      // of a tick cycle is only seen in the next cycle, so it counts toward the next epoch.
+      // Mark what was set at the start of the last tick and stayed set with no entry up to the
+      // start of this one. An entry in the tick cycle itself is only seen in the next cycle,
+      // where it masks the new mark before it shows and clears it.
       if (tick) begin
         starved_q <= (starved_q | armed_q) & ~entry_hit;
-        armed_q   <= bits_next;
+        armed_q   <= clean | flipped;
       end else begin
         starved_q <= starved_q & ~entry_hit;
         armed_q   <= armed_q & ~entry_hit;
@@ -232,7 +237,7 @@ module tmq_decision_replay
 
   assign pick_valid_o      = offer_valid_q;
   assign pick_instrument_o = INSTR_W'(offer_q);
-  assign starved_o         = starved_q;
+  assign starved_o         = starved_q & ~entry_hit;
 
   // Pick handshake
   assert property (@(posedge clk) disable iff (!rst_ni)

@@ -8,7 +8,8 @@ module tmq_decision_replay_tb;
   localparam int unsigned SETS = 4;
   localparam int unsigned EPOCH = CFG_DEFAULT.replay_epoch;
 
-  // Marks come more than one epoch and at most two epochs after the bit was last set clean
+  // A mark shows more than one epoch and at most two epochs after the start of the first cycle
+  // in which the bit is set with no entry since
   localparam longint MARK_EARLIEST = longint'(EPOCH) + 1;
   localparam longint MARK_LATEST = 2 * longint'(EPOCH);
 
@@ -56,6 +57,8 @@ module tmq_decision_replay_tb;
 
   // Stimulus settings per build
   int unsigned instruments[DUTS];
+  logic [MAX_INSTRUMENTS-1:0] instrument_mask[DUTS];
+  logic [MAX_INSTRUMENTS-1:0] starved_last[DUTS];
   int unsigned chunks[DUTS];
   ingress_mode_e ingress_mode[DUTS];
   int unsigned beat_percent[DUTS];
@@ -65,13 +68,17 @@ module tmq_decision_replay_tb;
   bit in_reset[DUTS];
   int unsigned sweep_left[DUTS];
 
-  // Model: replay bit, clean run start, and the run before the last entry
+  // Model: replay bits, the first cycle of each clean run, and the starvation rule
   longint cycle[DUTS];
   bit model_bit[DUTS][MAX_INSTRUMENTS];
   longint run_start[DUTS][MAX_INSTRUMENTS];
-  bit previous_bit[DUTS][MAX_INSTRUMENTS];
-  longint previous_start[DUTS][MAX_INSTRUMENTS];
-  longint last_entry[DUTS][MAX_INSTRUMENTS];
+  logic [MAX_INSTRUMENTS-1:0] model_vector[DUTS];
+  logic [MAX_INSTRUMENTS-1:0] armed_model[DUTS];
+  logic [MAX_INSTRUMENTS-1:0] mark_pending[DUTS];
+  logic [MAX_INSTRUMENTS-1:0] expected_starved[DUTS];
+  logic [MAX_INSTRUMENTS-1:0] pending_flips[DUTS];
+  longint first_cycle[DUTS];
+  bit init_before[DUTS];
   longint rise_cycle[DUTS][MAX_INSTRUMENTS];
   longint fall_cycle[DUTS][MAX_INSTRUMENTS];
   longint wait_handshakes[DUTS][MAX_INSTRUMENTS];
@@ -170,15 +177,17 @@ module tmq_decision_replay_tb;
     for (int instrument = 0; instrument < MAX_INSTRUMENTS; instrument++) begin
       model_bit[dut][instrument] = 1'b0;
       run_start[dut][instrument] = cycle[dut];
-      previous_bit[dut][instrument] = 1'b0;
-      previous_start[dut][instrument] = cycle[dut];
-      last_entry[dut][instrument] = -10;
       rise_cycle[dut][instrument] = -10;
       fall_cycle[dut][instrument] = -10;
       wait_handshakes[dut][instrument] = handshakes[dut];
       wait_cycle[dut][instrument] = cycle[dut];
       held_until[dut][instrument] = -10;
     end
+    model_vector[dut] = '0;
+    armed_model[dut] = '0;
+    mark_pending[dut] = '0;
+    expected_starved[dut] = '0;
+    pending_flips[dut] = '0;
     reading[dut] = 1'b0;
     holding[dut] = 1'b0;
     entry_next[dut] = '0;
@@ -192,9 +201,9 @@ module tmq_decision_replay_tb;
   // Apply one cycle's events to one instrument: a set wins over an entry of the same cycle
   task automatic apply(dut_t dut, logic [INSTR_W-1:0] instrument, bit set_event, bit entry_event);
     if (entry_event) begin
-      previous_bit[dut][instrument] = model_bit[dut][instrument];
-      previous_start[dut][instrument] = run_start[dut][instrument];
-      last_entry[dut][instrument] = cycle[dut];
+      armed_model[dut][instrument] = 1'b0;
+      mark_pending[dut][instrument] = 1'b0;
+      expected_starved[dut][instrument] = 1'b0;
       if (set_event) begin
         if (!model_bit[dut][instrument]) begin
           rise_cycle[dut][instrument] = cycle[dut];
@@ -209,11 +218,12 @@ module tmq_decision_replay_tb;
       end
     end else if (set_event && !model_bit[dut][instrument]) begin
       model_bit[dut][instrument] = 1'b1;
-      run_start[dut][instrument] = cycle[dut];
+      run_start[dut][instrument] = cycle[dut] + 1;
       rise_cycle[dut][instrument] = cycle[dut];
       wait_handshakes[dut][instrument] = handshakes[dut];
       wait_cycle[dut][instrument] = cycle[dut];
     end
+    model_vector[dut][instrument] = model_bit[dut][instrument];
   endtask
 
   // Bit as the scanner saw it in the cycle before: events up to two cycles back
@@ -229,8 +239,6 @@ module tmq_decision_replay_tb;
     bit fresh;
     int unsigned instrument;
     longint waited;
-    bit mark_bit;
-    longint mark_start;
 
     // Handshake stability
     if (valid_before[dut] && !ready_before[dut]) begin
@@ -274,29 +282,23 @@ module tmq_decision_replay_tb;
       end
     end
 
-    // Starvation marks: never before one epoch of clean wait, always by two
-    for (int index = 0; index < instruments[dut]; index++) begin
-      if (last_entry[dut][index] == cycle[dut] - 1) begin
-        mark_bit   = previous_bit[dut][index];
-        mark_start = previous_start[dut][index];
-      end else begin
-        mark_bit   = model_bit[dut][index];
-        mark_start = run_start[dut][index];
-      end
-      if (starved[dut][index]) begin
-        if (!mark_bit || cycle[dut] - mark_start < MARK_EARLIEST) begin
+  endtask
+
+  // Check the marks, which an entry reported in this cycle already masks
+  task automatic check_marks(dut_t dut);
+    if (((starved[dut] ^ expected_starved[dut]) & instrument_mask[dut]) !== '0) begin
+      for (int index = 0; index < instruments[dut]; index++) begin
+        if (starved[dut][index] !== expected_starved[dut][index]) begin
           report(dut, $sformatf(
-                 "instrument %0d marked starved after %0d clean cycles",
+                 "instrument %0d starved %b, expected %b (bit %b, clean run of %0d cycles)",
                  index,
-                 mark_bit ? cycle[dut] - mark_start : 0
+                 starved[dut][index],
+                 expected_starved[dut][index],
+                 model_bit[dut][index],
+                 cycle[dut] - run_start[dut][index]
                  ));
+          break;
         end
-      end else if (model_bit[dut][index] && cycle[dut] - run_start[dut][index] >= MARK_LATEST) begin
-        report(dut, $sformatf(
-               "instrument %0d not marked after %0d clean cycles",
-               index,
-               cycle[dut] - run_start[dut][index]
-               ));
       end
     end
   endtask
@@ -314,6 +316,10 @@ module tmq_decision_replay_tb;
         if (waited < first_mark[dut]) begin
           first_mark[dut] = waited;
         end
+        if (waited < MARK_EARLIEST || waited > MARK_LATEST) begin
+          report(dut, $sformatf(
+                 "instrument %0d marked after a clean run of %0d cycles", index, waited));
+        end
       end
     end
   endtask
@@ -324,7 +330,8 @@ module tmq_decision_replay_tb;
 
   // Run one cycle: check the outputs, drive this cycle's events and advance the model
   task automatic step(dut_t dut, int unsigned forced_entry = MAX_INSTRUMENTS,
-                      int unsigned forced_set = MAX_INSTRUMENTS, int unsigned flips = 0);
+                      int unsigned forced_set = MAX_INSTRUMENTS, int unsigned flips = 0,
+                      int unsigned forced_flip = MAX_INSTRUMENTS);
     logic [MAX_INSTRUMENTS-1:0] starved_before;
     bit set_event[MAX_INSTRUMENTS];
     bit beat;
@@ -332,15 +339,13 @@ module tmq_decision_replay_tb;
     bit handshake;
     int unsigned entry_instrument;
     bit entry_event;
-    logic [MAX_INSTRUMENTS-1:0] bank_before;
+    bit tick;
     logic [INSTR_W-1:0] flipped;
 
-    starved_before = starved[dut];
     @(negedge clk);
     cycle[dut]++;
     if (!in_reset[dut] && !init_active[dut]) begin
       check_outputs(dut);
-      note_marks(dut, starved_before);
     end
     in_reset[dut] = 1'b0;
     init_active[dut] = sweep_left[dut] != 0;
@@ -350,6 +355,13 @@ module tmq_decision_replay_tb;
 
     // Entry of the last cycle, as ingress reports it
     entry[dut] = entry_next[dut];
+    #0.1;
+    starved_before = starved_last[dut];
+    starved_last[dut] = starved[dut];
+    if (!in_reset[dut] && !init_active[dut]) begin
+      check_marks(dut);
+      note_marks(dut, starved_before);
+    end
 
     // Ready as the ingress prefetch allows it
     if (ingress_mode[dut] == INGRESS_OPEN) begin
@@ -388,10 +400,17 @@ module tmq_decision_replay_tb;
     end
     replay_drop[dut].valid = injected[dut][2] < MAX_INSTRUMENTS && $urandom_range(9) == 0;
     replay_drop[dut].instrument = INSTR_W'(injected[dut][2]);
-    bank_before = bank_select[dut];
-    repeat (flips) begin
-      flipped = INSTR_W'(random_instrument(dut));
-      bank_select[dut][flipped] = !bank_select[dut][flipped];
+    // A commit sets the bits of this cycle, and bank select flips in the next one
+    bank_select[dut] ^= pending_flips[dut];
+    pending_flips[dut] = '0;
+    if (!init_active[dut]) begin
+      repeat (flips) begin
+        flipped = INSTR_W'(random_instrument(dut));
+        pending_flips[dut][flipped] = !pending_flips[dut][flipped];
+      end
+      if (forced_flip < MAX_INSTRUMENTS) begin
+        pending_flips[dut][forced_flip] = 1'b1;
+      end
     end
     if (!init_active[dut]) begin
       for (int source = 0; source < SETS; source++) begin
@@ -403,7 +422,7 @@ module tmq_decision_replay_tb;
         set_event[replay_drop[dut].instrument] = 1'b1;
       end
       for (int index = 0; index < instruments[dut]; index++) begin
-        if (bank_select[dut][index] != bank_before[index]) begin
+        if (pending_flips[dut][index]) begin
           set_event[index] = 1'b1;
         end
       end
@@ -438,6 +457,18 @@ module tmq_decision_replay_tb;
       end
     end
 
+    // Tick in the first cycle after initialization and every epoch after it: take the marks of
+    // the last epoch, and arm with the bits set at the start of this cycle
+    if (init_before[dut] && !init_active[dut]) begin
+      first_cycle[dut] = cycle[dut];
+    end
+    init_before[dut] = init_active[dut];
+    tick = !init_active[dut] && (cycle[dut] - first_cycle[dut]) % longint'(EPOCH) == 0;
+    if (tick) begin
+      mark_pending[dut] = armed_model[dut];
+      armed_model[dut]  = model_vector[dut];
+    end
+
     // Advance the model bits
     if (!init_active[dut]) begin
       for (int index = 0; index < instruments[dut]; index++) begin
@@ -446,6 +477,9 @@ module tmq_decision_replay_tb;
                 entry_next[dut].valid && entry_instrument == index);
         end
       end
+    end
+    if (tick) begin
+      expected_starved[dut] |= mark_pending[dut];
     end
     valid_before[dut] = pick_valid[dut];
     ready_before[dut] = pick_ready[dut];
@@ -550,16 +584,21 @@ module tmq_decision_replay_tb;
     ready_percent[dut] = 50;
     for (int unsigned round = 0; round < rounds; round++) begin
       target = random_instrument(dut);
-      case (round % 3)
+      case (round % 5)
         0: begin
           step(dut, MAX_INSTRUMENTS, target);
           repeat ($urandom_range(3)) step(dut);
           step(dut, target, target);
         end
         1: step(dut, target, target);
-        default: begin
+        2: begin
           step(dut, MAX_INSTRUMENTS, target);
           repeat ($urandom_range(3)) step(dut);
+          step(dut, target);
+        end
+        3: step(dut, target, MAX_INSTRUMENTS, 0, target);
+        default: begin
+          step(dut, MAX_INSTRUMENTS, MAX_INSTRUMENTS, 0, target);
           step(dut, target);
         end
       endcase
@@ -594,8 +633,17 @@ module tmq_decision_replay_tb;
     beat_range[dut] = instruments[dut] / 2;
     ready_percent[dut] = 100;
     for (int unsigned count = 0; count < cycles; count++) begin
+      int unsigned flip;
       set_percent[dut] = (count % 700 < 20) ? 30 : 1;
-      step(dut, MAX_INSTRUMENTS, MAX_INSTRUMENTS, ($urandom_range(299) == 0) ? 3 : 0);
+
+      // Commit an instrument of the quiet half in the cycle before a tick now and then
+      flip = MAX_INSTRUMENTS;
+      if ((cycle[dut] + 2 - first_cycle[dut]) % longint'(EPOCH) == 0 && $urandom_range(
+              1
+          ) == 0) begin
+        flip = $urandom_range(instruments[dut] - 1, instruments[dut] / 2);
+      end
+      step(dut, MAX_INSTRUMENTS, MAX_INSTRUMENTS, ($urandom_range(299) == 0) ? 3 : 0, flip);
     end
     beat_range[dut] = instruments[dut];
     end_phase(dut, "starvation");
@@ -641,6 +689,11 @@ module tmq_decision_replay_tb;
       dut_t dut;
       dut = dut_t'(index);
       chunks[dut] = (instruments[dut] + 63) / 64;
+      starved_last[dut] = '0;
+      instrument_mask[dut] = '0;
+      for (int bit_index = 0; bit_index < instruments[dut]; bit_index++) begin
+        instrument_mask[dut][bit_index] = 1'b1;
+      end
       rst_n[dut] = 1'b0;
       init_active[dut] = 1'b0;
       bank_select[dut] = '0;
@@ -654,6 +707,8 @@ module tmq_decision_replay_tb;
       set_percent[dut] = 0;
       ready_percent[dut] = 100;
       in_reset[dut] = 1'b1;
+      init_before[dut] = 1'b1;
+      first_cycle[dut] = 0;
       sweep_left[dut] = 0;
       cycle[dut] = 0;
       handshakes[dut] = 0;
