@@ -66,6 +66,7 @@ module tmq_decision_replay
   logic [           AW-1:0] next_start;
   logic                     load;
   logic                     handshake;
+  logic                     offer_waiting;
 
   // Check the sizes the scanner relies on
   if (INSTRUMENTS < 2 || INSTRUMENTS > (1 << INSTR_W) || (1 << AW) != INSTRUMENTS)
@@ -240,24 +241,23 @@ module tmq_decision_replay
   assign starved_o         = starved_q & ~entry_hit;
 
   // Pick handshake
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    pick_valid_o && !pick_ready_i |=> pick_valid_o && $stable(
-      pick_instrument_o
-  ))
+  assign offer_waiting     = offer_valid_q && !pick_ready_i;
+
+  assert property (@(posedge clk) disable iff (!rst_ni) offer_waiting |=> offer_valid_q)
+  else $error("tmq_decision_replay: pick withdrawn before ingress took it");
+
+  assert property (@(posedge clk) disable iff (!rst_ni) offer_waiting |=> $stable(offer_q))
   else $error("tmq_decision_replay: pick changed before ingress took it");
 
   assert property (@(posedge clk) disable iff (!rst_ni) init_active_i |=> !pick_valid_o)
   else $error("tmq_decision_replay: pick offered during initialization");
 
+  assert property (@(posedge clk) disable iff (!rst_ni) handshake |=> taken_valid_q)
+  else $error("tmq_decision_replay: taken pick not held");
+
   assert property (@(posedge clk) disable iff (!rst_ni)
     offer_valid_q && taken_valid_q |-> offer_q != taken_q)
   else $error("tmq_decision_replay: instrument offered again while ingress holds it");
-
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    handshake |=> !(offer_valid_q && offer_q == $past(
-      offer_q
-  )))
-  else $error("tmq_decision_replay: instrument offered twice in a row");
 
   // Marks and bits
   assert property (@(posedge clk) disable iff (!rst_ni) (starved_q & ~bits_q) == '0)
