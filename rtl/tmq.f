@@ -15,11 +15,11 @@ rtl/tmq_fairvalue.sv
 rtl/tmq_inventory_fill.sv
 rtl/tmq_inventory.sv
 rtl/tmq_constraint.sv
-rtl/tmq_decision_flags.sv
+rtl/tmq_decision_quotes.sv
+rtl/tmq_decision_sides.sv
 rtl/tmq_decision_output.sv
 rtl/tmq_decision_resolve.sv
 rtl/tmq_decision_scanner.sv
-rtl/tmq_decision_slots.sv
 rtl/tmq_decision_tokens.sv
 rtl/tmq_decision.sv
 rtl/tmq_config_divider.sv

@@ -7,59 +7,44 @@ package tmq_decision_pkg;
   // Bucket full time and cycle counter
   localparam int unsigned TIME_W = 48;
 
-  // Side flags are indexed {instrument, side}
+  // Sides are indexed {instrument, side}, which is also the slot number of their requests
   localparam int unsigned SIDE_INDEX_W = INSTR_W + 1;
 
-  typedef enum logic [1:0] {
-    SLOT_QUEUED = 2'd0,
-    SLOT_PORT   = 2'd1,
-    SLOT_SENT   = 2'd2,
-    SLOT_VOID   = 2'd3
-  } slot_status_e;
-
-  // Reference a desired quote is compared with
-  typedef enum logic [1:0] {
-    REF_NONE    = 2'd0,
-    REF_REQUEST = 2'd1,
-    REF_PENDING = 2'd2,
-    REF_PREVIOUS = 2'd3
-  } ref_e;
+  // Request queues between the resolution and the port
+  localparam int unsigned DIRECT_DEPTH = 4;
+  localparam int unsigned RELEASE_DEPTH = 16;
 
   typedef struct packed {
     logic [PRICE_W-1:0] price;
     logic [QTY_W-1:0]   quantity;
   } quote_t;
 
+  // Control state of one side
   typedef struct packed {
-    req_kind_e            kind;
-    quote_t               quote;
-    logic [GEN_W-1:0]     generation;
-    logic [REQ_SEQ_W-1:0] seq_num;
-    logic                 released;
-    logic                 kill;
-  } slot_request_t;
+    logic in_flight;
+    logic sent;
+    logic cancel;
+    logic live;
+    logic pointer;
+    logic refresh;
+    logic owed;
+    logic forced;
+    logic cancel_after;
+    logic requote_after;
+  } side_state_t;
 
+  // Whole-state write of one side by a resolution step
   typedef struct packed {
-    logic                 valid;
-    logic                 cancel;
-    logic                 kill;
-    quote_t               quote;
-    logic [GEN_W-1:0]     generation;
-    logic [REQ_SEQ_W-1:0] seq_num;
-    logic                 bank;
-    logic [1:0]           commits;
-  } slot_pending_t;
+    logic                    valid;
+    logic [SIDE_INDEX_W-1:0] index;
+    side_state_t             state;
+  } side_write_t;
 
+  // Single-bit mark on one side (fill refresh, port handshake, limit pull)
   typedef struct packed {
-    logic               busy;
-    slot_status_e       status;
-    logic [INSTR_W-1:0] instrument;
-    side_e              side;
-    logic               live;
-    quote_t             live_quote;
-    slot_request_t      request;
-    slot_pending_t      pending;
-  } slot_t;
+    logic                    valid;
+    logic [SIDE_INDEX_W-1:0] index;
+  } side_mark_t;
 
   // Action of one side against its reference
   typedef enum logic [1:0] {
@@ -69,54 +54,14 @@ package tmq_decision_pkg;
     ACT_CANCEL  = 2'd3
   } action_e;
 
-  // What the ack step did to its slot
-  typedef enum logic [1:0] {
-    ACK_FREE           = 2'd0,
-    ACK_RELEASE_QUOTE  = 2'd1,
-    ACK_RELEASE_CANCEL = 2'd2
-  } ack_action_e;
-
-  // Ack step result, one per resolution
+  // Stage 20 view of one side of the update
   typedef struct packed {
-    logic               valid;
-    logic [INSTR_W-1:0] instrument;
-    side_e              side;
-    logic               install;
-    ack_action_e        action;
-  } ack_effect_t;
-
-  // Decision result for one side, as seen by the next update
-  typedef struct packed {
-    logic alloc;
-    logic alloc_cancel;
-    logic store;
-    logic store_cancel;
-    logic clear;
-  } side_effect_t;
-
-  // Stage 20 view of one side, against the slots after the resolution two cycles back
-  typedef struct packed {
-    logic      enable;
-    quote_t    desired;
-    logic      in_flight;
-    req_kind_e request_kind;
-    quote_t    request_quote;
-    logic      pending_valid;
-    logic      pending_cancel;
-    logic      pending_kill;
-    quote_t    live_quote;
-    logic      moved_live;
-    logic      moved_request;
-    logic      moved_pending;
-    logic      moved_previous;
+    logic             enable;
+    quote_t           desired;
+    quote_t [1:0]     entry;
+    logic   [1:0]     moved_entry;
+    logic             moved_previous;
   } side_view_t;
-
-  // Slot allocation as written by the resolution
-  typedef struct packed {
-    slot_request_t request;
-    logic          live;
-    quote_t        live_quote;
-  } slot_alloc_t;
 
   // Update at stage 20, registered for the resolution
   typedef struct packed {
@@ -125,12 +70,42 @@ package tmq_decision_pkg;
     logic [INSTR_W-1:0]   instrument;
     logic [GEN_W-1:0]     generation;
     logic [REQ_SEQ_W-1:0] seq_num;
-    logic                 bank;
     logic                 mode_off;
     logic                 fair;
     logic                 position;
-    logic [1:0]           commits;
+    logic                 same_previous;
     side_view_t [1:0]     side;
   } decision_t;
+
+  // Quote data written by one resolution, one entry per side at most
+  typedef struct packed {
+    logic [1:0]         valid;
+    logic [INSTR_W-1:0] instrument;
+    logic [1:0]         entry;
+    quote_t [1:0]       quote;
+  } quote_write_t;
+
+  // Ack on its way to the resolution
+  typedef struct packed {
+    logic                    valid;
+    logic                    index_ok;
+    logic [SIDE_INDEX_W-1:0] index;
+    ack_status_e             status;
+  } ack_step_t;
+
+  // Pull a side for the limits, the kill or starvation: a cancel after ack when in flight,
+  // else an owed cancel when live
+  function automatic side_state_t pull_side(input side_state_t state);
+    side_state_t result;
+    result = state;
+    if (state.in_flight) begin
+      result.cancel_after = 1'b1;
+      result.forced = 1'b1;
+    end else if (state.live) begin
+      result.owed = 1'b1;
+      result.forced = 1'b1;
+    end
+    return result;
+  endfunction
 
 endpackage

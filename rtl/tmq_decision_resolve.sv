@@ -1,13 +1,13 @@
-// Resolution of acks, fills, decisions and kill
+// Resolution of acks, fills, limit pulls, decisions and the scanner
 
 module tmq_decision_resolve
   import tmq_pkg::*;
   import tmq_decision_pkg::*;
 #(
     parameter cfg_t CFG = CFG_DEFAULT,
-    parameter type ack_t = tmq_pkg::ack_t,
-    localparam int unsigned SLOTS = CFG.slots,
-    localparam int unsigned SI_W = $clog2(CFG.slots)
+    parameter type req_t = tmq_pkg::req_t,
+    localparam int unsigned DQ_W = $clog2(DIRECT_DEPTH),
+    localparam int unsigned RQ_W = $clog2(RELEASE_DEPTH)
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -15,646 +15,467 @@ module tmq_decision_resolve
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    input decision_t                                  decision_i,
-    input logic      [                1:0][SLOTS-1:0] decision_slot_i,
-    input logic                                       kill_i,
-    input logic      [CFG.instruments-1:0]            bank_select_i,
-    input logic      [          GEN_W-1:0]            generation_i,
-    input logic                                       ack_early_valid_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // The reserved fields of the ack record carry nothing.
-    input ack_t                                       ack_early_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input logic                                       ack_valid_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // The reserved fields of the ack record carry nothing.
-    input ack_t                                       ack_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input fill_evt_t                                  fill_i,
+    input decision_t              decision_i,
+    input side_state_t [     1:0] decision_state_i,
+    input logic        [     1:0] ack_hit_i,
+    input logic        [     1:0] fill_hit_i,
+    input logic                   kill_i,
+    input logic        [GEN_W-1:0] generation_i,
 
-    input slot_t [SLOTS-1:0] slots_i,
-    input logic  [   SI_W:0] free_count_i,
-    input logic  [ SI_W-1:0] free_low_i,
-    input logic  [ SI_W-1:0] free_high_i,
-    input logic [SI_W-1:0] free_third_i,
-    input logic  [SLOTS-1:0] unheld_i,
+    input ack_step_t                  ack_i,
+    input side_state_t                ack_state_i,
+    input logic                       ack_sent_before_i,
+    input quote_t      [1:0][1:0]     ack_entry_i,
+    input logic                       ack_starved_i,
 
-    input logic [1:0] live_i,
-    input logic [1:0] refresh_i,
+    input pull_evt_t pull_i,
+
+    input logic                              candidate_i,
+    input logic        [SIDE_INDEX_W-1:0]    candidate_index_i,
+    input side_state_t                       candidate_state_i,
+    input quote_t      [         1:0][1:0]   candidate_entry_i,
+    input logic                              candidate_starved_i,
+
+    input side_mark_t  withdraw_i,
+    input side_state_t withdraw_state_i,
 
     input  logic [1:0] token_available_i,
-    input  logic [1:0] global_available_i,
     output logic [1:0] taken_o,
 
-    input logic [   2:0] direct_count_i,
+    input logic [DQ_W:0] direct_count_i,
     input logic          slack_i,
     input logic          guard_i,
-    input logic [SI_W:0] release_count_i,
+    input logic [RQ_W:0] release_count_i,
 
-    input logic                      candidate_i,
-    input logic   [SIDE_INDEX_W-1:0] candidate_index_i,
-    input quote_t                    candidate_quote_i,
-    input logic                      candidate_owed_i,
+    output side_write_t  [4:0] write_o,
+    output side_mark_t         pull_o,
+    output quote_write_t       quote_write_o,
 
-    output logic                   ack_o,
-    output logic        [SI_W-1:0] ack_slot_o,
-    output logic                   ack_install_o,
-    output logic                   ack_clear_live_o,
-    output ack_action_e            ack_action_o,
-    output req_kind_e              ack_kind_o,
+    output logic [1:0] direct_push_o,
+    output req_t [1:0] direct_req_o,
+    output logic [1:0] release_push_o,
+    output req_t [1:0] release_req_o,
 
-    output logic          [1:0]            alloc_o,
-    output slot_alloc_t   [1:0]            alloc_entry_o,
-    output logic          [1:0]            store_o,
-    output logic          [1:0]            clear_o,
-    output logic          [1:0][SLOTS-1:0] pending_slot_o,
-    output slot_pending_t [1:0]            pending_entry_o,
-
-    output logic        scan_alloc_o,
-    output slot_alloc_t scan_entry_o,
-
-    output logic [1:0]           direct_push_o,
-    output logic [1:0][SI_W-1:0] direct_slot_o,
-    output logic [1:0]           release_push_o,
-    output logic [1:0][SI_W-1:0] release_slot_o,
-
-    output logic                      live_write_o,
-    output logic   [SIDE_INDEX_W-1:0] live_index_o,
-    output logic                      live_value_o,
-    output logic                      live_ram_write_o,
-    output quote_t                    live_ram_quote_o,
-    output logic                      refresh_ack_set_o,
-    output logic   [             1:0] refresh_clear_o,
-    output logic   [             1:0] owed_set_o,
-    output logic   [             1:0] owed_clear_o,
-
-    output logic                                 last_write_o,
-    output logic   [SIDE_INDEX_W-1:0]            last_write_index_o,
-    output quote_t                               last_write_quote_o,
-    output logic   [       SLOTS-1:0]            last_freed_o,
-    output logic                                 last_decision_o,
-    output logic   [             1:0][SLOTS-1:0] last_alloc_o,
-    output logic                                 last_scan_o,
-    output logic   [       SLOTS-1:0]            last_scan_slot_o,
+    output entry_evt_t replay_decision_o,
+    output entry_evt_t replay_ack_o,
+    output entry_evt_t replay_withdraw_o,
 
     output events_t events_o
 );
 
-  typedef struct packed {
-    logic               valid;
-    logic [INSTR_W-1:0] instrument;
-  } fill_mark_t;
+  localparam int unsigned WRITE_ACK = 0;
+  localparam int unsigned WRITE_BID = 1;
+  localparam int unsigned WRITE_ASK = 2;
+  localparam int unsigned WRITE_SCAN = 3;
+  localparam int unsigned WRITE_WITHDRAW = 4;
 
-  // Side state after the earlier steps of this resolution
+  // Decision of one side
   typedef struct packed {
-    logic             in_flight;
-    logic [SLOTS-1:0] slot;
-    ref_e             target;
-    logic             pending_valid;
-    logic             pending_cancel;
-    ref_e             pending_source;
-    logic             live_from_request;
-  } view_t;
+    side_state_t state;
+    action_e     action;
+    logic        issue;
+    logic        take;
+    logic        throttle;
+    logic        owe;
+    logic        flag;
+  } side_result_t;
 
-  // Previous resolution, as the next update sees it
-  ack_effect_t                                last_ack_q;
-  fill_mark_t                                 last_fill_q;
-  logic                                       last_decision_q;
-  logic         [     INSTR_W-1:0]            last_instrument_q;
-  side_effect_t [             1:0]            last_effect_q;
-  logic         [             1:0][SLOTS-1:0] last_alloc_q;
-  logic                                       last_scan_q;
-  logic         [SIDE_INDEX_W-1:0]            last_scan_index_q;
-  logic         [       SLOTS-1:0]            last_scan_slot_q;
-  logic         [       SLOTS-1:0]            last_freed_q;
-  logic                                       last_write_q;
-  logic         [SIDE_INDEX_W-1:0]            last_write_index_q;
-  quote_t                                     last_write_quote_q;
+  logic         [               1:0] previous_valid_q;
+  logic         [               1:0] previous_entry_q;
+  quote_t       [               1:0] previous_quote_q;
 
   // Ack step
-  // verilator lint_off UNUSEDSIGNAL
-  // The ack step reads only the request, pending and live fields of its slot.
-  slot_t                                      ack_entry;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                                       ack_match_q;
-  logic                                       ack_bank_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // The early check reads only the identity and state of the slot.
-  slot_t                                      ack_early_entry;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                                       ack_valid;
-  logic                                       ack_bad;
-  logic                                       ack_rejected;
-  logic                                       ack_refresh;
-  logic                                       ack_live;
-  logic                                       ack_stale;
-  logic                                       ack_dropped;
-  ack_effect_t                                ack_effect;
+  logic                              ack_valid;
+  logic                              ack_bad;
+  logic                              ack_rejected;
+  logic                              ack_sweep;
+  logic                              ack_cancel;
+  logic                              ack_push;
+  logic                              ack_dropped;
+  logic                              ack_replay;
+  side_state_t                       ack_state;
+  quote_t                            ack_quote;
 
   // Decision step
-  localparam int unsigned WAYS = 4;
-  localparam int unsigned WAY_NONE = 0;
-  localparam int unsigned WAY_ISSUED_QUOTE = 1;
-  localparam int unsigned WAY_ISSUED_CANCEL = 2;
-  localparam int unsigned WAY_STORED_TOKEN = 3;
+  logic                              active;
+  side_state_t  [               1:0] view;
+  quote_t       [               1:0] live_quote;
+  logic         [               1:0] moved_live;
+  logic         [               1:0] moved_request;
+  side_result_t [               1:0] decided;
+  logic         [               1:0] budget;
+  logic         [               1:0] token;
+  logic                              bid_request;
 
-  typedef struct packed {
-    logic issue;
-    logic store;
-    logic clear;
-    logic throttle;
-    logic owe;
-    logic owed_clear;
-    logic refresh_clear;
-    logic take;
-    logic supersede;
-  } choice_t;
+  // Scanner step
+  logic                              scan_sweep;
+  logic                              scan_eligible;
+  logic                              scan_blocked;
+  logic                              scan_issue;
+  side_state_t                       scan_view;
+  side_state_t                       scan_state;
+  quote_t                            scan_quote;
+  side_state_t                       withdraw_state;
 
-  choice_t      [     1:0] choice;
-  logic         [WAYS-1:0] slot_quote;
-  logic         [WAYS-1:0] slot_cancel;
-  logic         [WAYS-1:0] token_ok;
-  logic         [WAYS-1:0] budget_ok;
-  logic                    active;
-  view_t        [     1:0] view;
-  side_effect_t [     1:0] effect;
-  action_e      [     1:0] action;
-  logic         [     1:0] side_live;
-  logic         [     1:0] side_refresh;
-  quote_t       [     1:0] live_quote;
-  logic         [     1:0] issued;
-  logic         [     1:0] stored;
-  logic         [     1:0] throttled;
-  logic         [     1:0] superseded;
-  logic         [     1:0] owed;
-  logic         [     1:0] tokens;
-  logic                    scan_blocked;
-  logic         [SI_W-1:0] scan_slot;
-  logic                    scan_in_flight;
-  logic         [     1:0] ack_consistent;
+  logic         [SIDE_INDEX_W-1:0]   pull_index;
 
-  // Check instrument and side against the slot one cycle early
-  assign ack_early_entry = slots_i[SI_W'(ack_early_i.slot)];
+  assign pull_index = {pull_i.instrument, pull_i.side};
 
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ack_match_q <= 1'b0;
-      ack_bank_q  <= 1'b0;
-    end else begin
-      ack_match_q <= ack_early_valid_i && 32'(ack_early_i.slot) < SLOTS && ack_early_entry.busy
-                  && (ack_early_entry.status inside {SLOT_PORT, SLOT_SENT})
-                  && ack_early_entry.instrument == ack_early_i.instrument
-                  && ack_early_entry.side == ack_early_i.side;
-      ack_bank_q <= bank_select_i[$clog2(CFG.instruments)'(ack_early_i.instrument)];
-    end
-  end
-
-  // Check that the slot is still sent; one freed, released or reallocated since is not
-  assign ack_entry = slots_i[SI_W'(ack_i.slot)];
-
+  // Apply the ack to its side
   always_comb begin
-    ack_valid = ack_valid_i && ack_match_q && ack_entry.busy && ack_entry.status == SLOT_SENT;
-    ack_bad = ack_valid_i && !ack_valid;
-    ack_rejected = ack_valid && ack_i.status != ACK_ACCEPTED;
+    side_state_t state;
+    state = ack_state_i;
 
-    ack_install_o = 1'b0;
-    ack_clear_live_o = 1'b0;
-    ack_refresh = 1'b0;
+    ack_valid = ack_i.valid && ack_i.index_ok && state.in_flight && ack_sent_before_i;
+    ack_bad = ack_i.valid && !ack_valid;
+    ack_rejected = ack_valid && ack_i.status != ACK_ACCEPTED;
+    ack_sweep = kill_i || ack_starved_i;
+
+    // Install or clear the live quote
+    state.in_flight = 1'b0;
+    state.sent = 1'b0;
     unique case (ack_i.status)
       ACK_ACCEPTED: begin
-        ack_install_o = ack_entry.request.kind != REQ_CANCEL;
-        ack_clear_live_o = ack_entry.request.kind == REQ_CANCEL;
+        if (ack_state_i.cancel) begin
+          state.live = 1'b0;
+        end else begin
+          state.live = 1'b1;
+          state.pointer = !ack_state_i.pointer;
+        end
       end
-      ACK_REJECT_UNKNOWN: ack_clear_live_o = 1'b1;
-      default: ack_refresh = ack_entry.request.kind != REQ_CANCEL;
+      ACK_REJECT_UNKNOWN: state.live = 1'b0;
+      default: begin
+        if (ack_state_i.cancel) begin
+          state.owed = 1'b1;
+        end else begin
+          state.refresh = 1'b1;
+        end
+      end
     endcase
-    ack_install_o = ack_install_o && ack_valid;
-    ack_clear_live_o = ack_clear_live_o && ack_valid;
-    ack_refresh = ack_refresh && ack_valid;
-    ack_live = ack_install_o || (ack_entry.live && !ack_clear_live_o);
+    if (!state.live) begin
+      state.owed   = 1'b0;
+      state.forced = 1'b0;
+    end
 
-    // Judge a pending quote by commits and bank as of the cycle after the handshake
-    ack_stale = kill_i || ack_entry.pending.commits == 2'd2
-             || (ack_entry.pending.commits == 2'd1 && ack_bank_q != ack_entry.pending.bank);
-
-    ack_dropped = 1'b0;
-    ack_action_o = ACK_FREE;
-    if (ack_entry.pending.valid && ack_entry.pending.cancel) begin
-      if (ack_live) begin
-        ack_action_o = ACK_RELEASE_CANCEL;
+    // Send the cancel after ack, or owe it when the release queue is full
+    ack_cancel = state.live && (ack_state_i.cancel_after || ack_sweep);
+    ack_push = ack_valid && ack_cancel && release_count_i < (RQ_W + 1)'(RELEASE_DEPTH);
+    ack_dropped = ack_valid && ack_state_i.cancel_after && !state.live;
+    ack_quote = ack_entry_i[ack_i.index[0]][state.pointer];
+    if (ack_cancel) begin
+      state.forced = state.forced || ack_sweep;
+      if (ack_push) begin
+        state.in_flight = 1'b1;
+        state.cancel    = 1'b1;
+        state.owed      = 1'b0;
       end else begin
-        ack_dropped = 1'b1;
-      end
-    end else if (ack_entry.pending.valid) begin
-      if (ack_stale) begin
-        ack_dropped = 1'b1;
-      end else begin
-        ack_action_o = ACK_RELEASE_QUOTE;
+        state.owed = 1'b1;
       end
     end
-    ack_dropped = ack_dropped && ack_valid;
-    ack_kind_o = ack_live ? REQ_REPLACE : REQ_NEW;
+    ack_replay = ack_valid && (ack_rejected || (ack_state_i.requote_after && !kill_i));
+    state.cancel_after = 1'b0;
+    state.requote_after = 1'b0;
 
-    ack_effect = '{
-        valid: ack_valid,
-        instrument: ack_i.instrument,
-        side: ack_i.side,
-        install: ack_install_o,
-        action: ack_action_o
-    };
+    // Pull the same side after the ack
+    if (pull_i.valid && pull_index == ack_i.index) begin
+      state = pull_side(state);
+    end
+    ack_state = state;
   end
 
-  assign ack_o      = ack_valid;
-  assign ack_slot_o = SI_W'(ack_i.slot);
-
-  // Rebuild each side as the previous resolution and this ack and fill leave it
+  // Find each side of the update as the ack, fill and pull leave it
   always_comb begin
     for (int unsigned side = 0; side < 2; side++) begin
-      // verilator lint_off UNUSEDSIGNAL
-      // Each step reads only some fields of the stage 20 view.
-      side_view_t info;
-      // verilator lint_on UNUSEDSIGNAL
-      view_t      current;
-      info = decision_i.side[side];
+      side_state_t state;
+      logic        previous;
+      logic [1:0]  moved;
+      quote_t [1:0] entry;
 
-      current.in_flight = info.in_flight;
-      current.slot = decision_slot_i[side];
-      current.target = (info.request_kind == REQ_CANCEL) ? REF_NONE : REF_REQUEST;
-      current.pending_valid = info.pending_valid;
-      current.pending_cancel = info.pending_cancel;
-      current.pending_source = REF_PENDING;
-      current.live_from_request = 1'b0;
-
-      // Apply the previous resolution in its own step order
-      if (last_ack_q.valid && last_ack_q.instrument == decision_i.instrument
-          && last_ack_q.side == side_e'(side)) begin
-        current.live_from_request = last_ack_q.install;
-        unique case (last_ack_q.action)
-          ACK_RELEASE_QUOTE: current.target = current.pending_source;
-          ACK_RELEASE_CANCEL: current.target = REF_NONE;
-          default: current.in_flight = 1'b0;
-        endcase
-        current.pending_valid = 1'b0;
-      end
-      if ((current.slot & last_freed_q) != '0) begin
-        current.in_flight = 1'b0;
-        current.pending_valid = 1'b0;
-      end
-      if (last_fill_q.valid && last_fill_q.instrument == decision_i.instrument
-          && !current.pending_cancel) begin
-        current.pending_valid = 1'b0;
-      end
-      if (last_decision_q && last_instrument_q == decision_i.instrument) begin
-        if (last_effect_q[side].alloc) begin
-          current.in_flight = 1'b1;
-          current.slot = last_alloc_q[side];
-          current.target = last_effect_q[side].alloc_cancel ? REF_NONE : REF_PREVIOUS;
-          current.pending_valid = 1'b0;
-        end else if (last_effect_q[side].store) begin
-          current.pending_valid  = 1'b1;
-          current.pending_cancel = last_effect_q[side].store_cancel;
-          current.pending_source = REF_PREVIOUS;
-        end else if (last_effect_q[side].clear) begin
-          current.pending_valid = 1'b0;
+      if (ack_valid && ack_hit_i[side]) begin
+        state = ack_state;
+      end else begin
+        state = decision_state_i[side];
+        if (pull_i.valid && pull_index == {decision_i.instrument, side_e'(side)}) begin
+          state = pull_side(state);
         end
       end
-      if (last_scan_q && last_scan_index_q == {decision_i.instrument, side_e'(side)}) begin
-        current.in_flight = 1'b1;
-        current.slot = last_scan_slot_q;
-        current.target = REF_NONE;
-        current.pending_valid = 1'b0;
+      if (fill_hit_i[side]) begin
+        state.refresh = 1'b1;
       end
+      view[side] = state;
 
-      // Apply this resolution's ack and fill
-      ack_consistent[side] = !(ack_valid && ack_i.instrument == decision_i.instrument
-                               && ack_i.side == side_e'(side))
-                          || (current.in_flight && current.slot == (SLOTS'(1) << ack_slot_o));
-      side_live[side] = live_i[side];
-      side_refresh[side] = refresh_i[side];
-      if (ack_valid && ack_i.instrument == decision_i.instrument && ack_i.side == side_e'(side)) begin
-        current.live_from_request = current.live_from_request || ack_install_o;
-        unique case (ack_action_o)
-          ACK_RELEASE_QUOTE: current.target = current.pending_source;
-          ACK_RELEASE_CANCEL: current.target = REF_NONE;
-          default: current.in_flight = 1'b0;
-        endcase
-        current.pending_valid = 1'b0;
-        side_live[side] = ack_live;
-        side_refresh[side] = side_refresh[side] || ack_refresh;
+      // Take the previous resolution's quote where it wrote this side
+      for (int unsigned index = 0; index < 2; index++) begin
+        previous = decision_i.same_previous && previous_valid_q[side]
+                && previous_entry_q[side] == index[0];
+        moved[index] = previous ? decision_i.side[side].moved_previous
+                                : decision_i.side[side].moved_entry[index];
+        entry[index] = previous ? previous_quote_q[side] : decision_i.side[side].entry[index];
       end
-      if (fill_i.valid && fill_i.instrument == decision_i.instrument) begin
-        if (!current.pending_cancel) begin
-          current.pending_valid = 1'b0;
-        end
-        if (fill_i.side == side_e'(side)) begin
-          side_refresh[side] = 1'b1;
-        end
-      end
-
-      view[side] = current;
-      live_quote[side] = current.live_from_request ? info.request_quote : info.live_quote;
+      moved_live[side] = moved[state.pointer];
+      moved_request[side] = moved[!state.pointer];
+      live_quote[side] = entry[state.pointer];
     end
   end
 
-  // Find the action of each side against its target
-  always_comb begin
-    for (int unsigned side = 0; side < 2; side++) begin
-      // verilator lint_off UNUSEDSIGNAL
-      side_view_t info;
-      // verilator lint_on UNUSEDSIGNAL
-      logic reference_live;
-      logic moved;
-      info = decision_i.side[side];
-      if (view[side].in_flight) begin
-        reference_live = view[side].target != REF_NONE;
-        unique case (view[side].target)
-          REF_PENDING: moved = info.moved_pending;
-          REF_PREVIOUS: moved = info.moved_previous;
-          default: moved = info.moved_request;
-        endcase
-      end else begin
-        reference_live = side_live[side];
-        moved = view[side].live_from_request ? info.moved_request : info.moved_live;
-      end
-      if (!info.enable) begin
-        action[side] = reference_live ? ACT_CANCEL : ACT_NOTHING;
-      end else if (!reference_live) begin
-        action[side] = ACT_NEW;
-      end else if (side_refresh[side] || moved) begin
-        action[side] = ACT_REPLACE;
-      end else begin
-        action[side] = ACT_NOTHING;
-      end
+  // Compare a desired quote with its reference
+  function automatic action_e act(input logic enable, input logic reference_live,
+                                  input logic refresh, input logic moved);
+    if (!enable) begin
+      return reference_live ? ACT_CANCEL : ACT_NOTHING;
+    end else if (!reference_live) begin
+      return ACT_NEW;
+    end else if (refresh || moved) begin
+      return ACT_REPLACE;
     end
-  end
-
-  // Decide one side with the slots, tokens and beats left to it
-  function automatic choice_t choose(
-      input action_e side_action, input logic in_flight, input logic pending_valid,
-      input logic pending_cancel, input logic position, input logic quote_slot,
-      input logic cancel_slot, input logic token, input logic budget);
-    choice_t result;
-    logic    quote;
-    result = '0;
-    quote  = side_action == ACT_NEW || side_action == ACT_REPLACE;
-    if (!in_flight) begin
-      if (quote && !position) begin
-        if (quote_slot && token && budget) begin
-          result.issue = 1'b1;
-          result.take = 1'b1;
-          result.refresh_clear = 1'b1;
-          result.owed_clear = 1'b1;
-        end else begin
-          result.throttle = 1'b1;
-        end
-      end else if (side_action == ACT_CANCEL) begin
-        if (cancel_slot && budget) begin
-          result.issue = 1'b1;
-          result.owed_clear = 1'b1;
-        end else begin
-          result.throttle = 1'b1;
-          result.owe = 1'b1;
-        end
-      end else if (side_action == ACT_NOTHING && !position) begin
-        result.owed_clear = 1'b1;
-      end
-    end else begin
-      if (quote && !position) begin
-        if (pending_valid && !pending_cancel) begin
-          result.store = 1'b1;
-        end else if (token) begin
-          result.store = 1'b1;
-          result.take  = 1'b1;
-        end else begin
-          result.throttle = 1'b1;
-        end
-      end else if (side_action == ACT_CANCEL) begin
-        result.store = !(pending_valid && pending_cancel);
-      end else if (side_action == ACT_NOTHING && !position) begin
-        result.clear = pending_valid;
-      end
-      result.supersede = pending_valid && (result.store || result.clear);
-    end
-    return result;
+    return ACT_NOTHING;
   endfunction
 
-  // Count the resources left for each way the bid can use them
-  always_comb begin
-    logic [1:0] way_used;
-    logic way_tokens;
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      way_used = (way == WAY_ISSUED_QUOTE || way == WAY_ISSUED_CANCEL) ? 2'd1 : 2'd0;
-      way_tokens = way == WAY_ISSUED_QUOTE || way == WAY_STORED_TOKEN;
-      slot_quote[way] = free_count_i > (SI_W + 1)'(CFG.slot_reserve) + (SI_W + 1)'(way_used)
-                     && free_count_i >= (SI_W + 1)'(2);
-      slot_cancel[way] = free_count_i >= (SI_W + 1)'(2);
-      token_ok[way] = token_available_i[way_tokens] && global_available_i[way_tokens];
-      budget_ok[way] = 3'(direct_count_i) + 3'(way_used) + 3'(slack_i) + 3'(guard_i) <= 3'd2;
+  // Decide one side with the tokens and beats left to it
+  function automatic side_result_t decide(input side_state_t state, input logic enable,
+                                          input logic live_moved, input logic request_moved,
+                                          input logic position, input logic token_ok,
+                                          input logic budget_ok);
+    side_result_t outcome;
+    logic         quote;
+    outcome = '0;
+    outcome.state = state;
+    if (!state.in_flight) begin
+      outcome.action = act(enable && !(state.owed && state.forced), state.live, state.refresh,
+                          live_moved);
+      quote = outcome.action inside {ACT_NEW, ACT_REPLACE};
+      if (quote) begin
+        if (position) begin
+          outcome.action = ACT_NOTHING;
+        end else if (token_ok && budget_ok) begin
+          outcome.issue = 1'b1;
+          outcome.take = 1'b1;
+          outcome.state.in_flight = 1'b1;
+          outcome.state.cancel = 1'b0;
+          outcome.state.refresh = 1'b0;
+          outcome.state.owed = 1'b0;
+        end else begin
+          outcome.throttle = 1'b1;
+        end
+      end else if (outcome.action == ACT_CANCEL) begin
+        if (budget_ok) begin
+          outcome.issue = 1'b1;
+          outcome.state.in_flight = 1'b1;
+          outcome.state.cancel = 1'b1;
+          outcome.state.owed = 1'b0;
+          outcome.state.forced = 1'b0;
+        end else begin
+          outcome.owe = 1'b1;
+          outcome.state.owed = 1'b1;
+        end
+      end else if (!position && !state.forced) begin
+        outcome.state.owed = 1'b0;
+      end
+    end else begin
+      outcome.action = act(enable, !state.cancel, state.refresh, request_moved);
+      quote = outcome.action inside {ACT_NEW, ACT_REPLACE};
+      if (quote) begin
+        outcome.flag = 1'b1;
+        outcome.state.requote_after = 1'b1;
+        if (!position && !state.forced) begin
+          outcome.state.cancel_after = 1'b0;
+        end
+      end else if (outcome.action == ACT_CANCEL) begin
+        outcome.flag = 1'b1;
+        outcome.state.cancel_after = 1'b1;
+        if (!position) begin
+          outcome.state.requote_after = 1'b0;
+        end
+      end else if (!position) begin
+        outcome.state.requote_after = 1'b0;
+        if (!state.forced) begin
+          outcome.state.cancel_after = 1'b0;
+        end
+      end
     end
-  end
+    outcome.state.sent = outcome.state.sent && !outcome.issue;
+    return outcome;
+  endfunction
 
   assign active = decision_i.valid && !decision_i.stale && !kill_i;
 
+  // Decide the bid, then the ask with what the bid left
   always_comb begin
-    choice_t [WAYS-1:0] ask_way;
-
-    choice[SIDE_BID] = choose(
-      action[SIDE_BID],
-      view[SIDE_BID].in_flight,
-      view[SIDE_BID].pending_valid,
-      view[SIDE_BID].pending_cancel,
+    budget[SIDE_BID] = direct_count_i + (DQ_W + 1)'(slack_i) + (DQ_W + 1)'(guard_i)
+                    <= (DQ_W + 1)'(2);
+    token[SIDE_BID] = token_available_i[0];
+    decided[SIDE_BID] = decide(
+      view[SIDE_BID],
+      decision_i.side[SIDE_BID].enable,
+      moved_live[SIDE_BID],
+      moved_request[SIDE_BID],
       decision_i.position,
-      free_count_i > (SI_W + 1)'(CFG.slot_reserve),
-      free_count_i != '0,
-      token_ok[WAY_NONE],
-      budget_ok[WAY_NONE]
+      token[SIDE_BID],
+      budget[SIDE_BID]
     );
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      ask_way[way] = choose(
-        action[SIDE_ASK],
-        view[SIDE_ASK].in_flight,
-        view[SIDE_ASK].pending_valid,
-        view[SIDE_ASK].pending_cancel,
-        decision_i.position,
-        slot_quote[way],
-        slot_cancel[way],
-        token_ok[way],
-        budget_ok[way]
-      );
+    bid_request = decided[SIDE_BID].issue;
+    budget[SIDE_ASK] = direct_count_i + (DQ_W + 1)'(bid_request) + (DQ_W + 1)'(slack_i)
+                    + (DQ_W + 1)'(guard_i) <= (DQ_W + 1)'(2);
+    token[SIDE_ASK] = token_available_i[decided[SIDE_BID].take];
+    decided[SIDE_ASK] = decide(
+      view[SIDE_ASK],
+      decision_i.side[SIDE_ASK].enable,
+      moved_live[SIDE_ASK],
+      moved_request[SIDE_ASK],
+      decision_i.position,
+      token[SIDE_ASK],
+      budget[SIDE_ASK]
+    );
+  end
+
+  assign taken_o = active ? 2'(decided[SIDE_BID].take) + 2'(decided[SIDE_ASK].take) : 2'd0;
+
+  // Send an owed cancel found by the scanner, with the side as steps 1 to 4 leave it. A valid
+  // ack never meets the candidate, because a side picked while not in flight cannot have a
+  // beat sent two cycles later, and the decision never works on the candidate's instrument.
+  always_comb begin
+    scan_view = candidate_state_i;
+    if (pull_i.valid && pull_index == candidate_index_i) begin
+      scan_view = pull_side(scan_view);
     end
-    if (choice[SIDE_BID].issue) begin
-      choice[SIDE_ASK] = choice[SIDE_BID].take ? ask_way[WAY_ISSUED_QUOTE]
-                                               : ask_way[WAY_ISSUED_CANCEL];
-    end else begin
-      choice[SIDE_ASK] = choice[SIDE_BID].take ? ask_way[WAY_STORED_TOKEN] : ask_way[WAY_NONE];
-    end
-    if (!active) begin
-      choice = '0;
+    scan_sweep = kill_i || candidate_starved_i;
+    scan_eligible = candidate_i && scan_view.live && !scan_view.in_flight
+                 && (scan_view.owed || scan_sweep);
+    scan_blocked = decision_i.valid
+                && decision_i.instrument == candidate_index_i[SIDE_INDEX_W-1:1];
+    scan_issue = scan_eligible && !scan_blocked
+              && release_count_i + (RQ_W + 1)'(ack_push) < (RQ_W + 1)'(2);
+    scan_quote = candidate_entry_i[candidate_index_i[0]][scan_view.pointer];
+    scan_state = scan_view;
+    scan_state.in_flight = 1'b1;
+    scan_state.sent = 1'b0;
+    scan_state.cancel = 1'b1;
+    scan_state.owed = 1'b0;
+    scan_state.forced = scan_view.forced || scan_sweep;
+  end
+
+  // Take a kill withdrawal of the cycle before out of flight
+  always_comb begin
+    withdraw_state = withdraw_state_i;
+    withdraw_state.in_flight = 1'b0;
+    withdraw_state.sent = 1'b0;
+    withdraw_state.cancel_after = 1'b0;
+    withdraw_state.requote_after = 1'b0;
+    if (withdraw_state_i.live) begin
+      withdraw_state.owed = 1'b1;
+      withdraw_state.forced = 1'b1;
     end
   end
 
-  // Form the requests, pending entries and flag writes of the decision
+  // Write the sides in step order
   always_comb begin
-    for (int unsigned side = 0; side < 2; side++) begin
-      // verilator lint_off UNUSEDSIGNAL
-      side_view_t info;
-      // verilator lint_on UNUSEDSIGNAL
-      logic quote;
-      logic [SI_W-1:0] slot;
-      info = decision_i.side[side];
-      quote = action[side] == ACT_NEW || action[side] == ACT_REPLACE;
-      slot = (side == 1) ? free_high_i : free_low_i;
-
-      issued[side] = choice[side].issue;
-      stored[side] = choice[side].store;
-      throttled[side] = choice[side].throttle;
-      superseded[side] = choice[side].supersede;
-      owed[side] = choice[side].owe;
-
-      alloc_o[side] = choice[side].issue;
-      alloc_entry_o[side] = '{
-          request: '{
-              kind:
-              (
-              action[side] == ACT_NEW
-              ) ?
-              REQ_NEW
-              : (
-              action[side] == ACT_REPLACE
-              ) ?
-              REQ_REPLACE
-              :
-              REQ_CANCEL,
-              quote: quote ? info.desired : live_quote[side],
-              generation: decision_i.generation,
-              seq_num: decision_i.seq_num,
-              released: 1'b0,
-              kill: 1'b0
-          },
-          live: side_live[side],
-          live_quote: live_quote[side]
-      };
-      direct_push_o[side] = choice[side].issue;
-      direct_slot_o[side] = slot;
-
-      store_o[side] = choice[side].store;
-      clear_o[side] = choice[side].clear;
-      pending_slot_o[side] = view[side].slot;
-      pending_entry_o[side] = '{
-          valid: 1'b1,
-          cancel: !quote,
-          kill: 1'b0,
-          quote: info.desired,
-          generation: decision_i.generation,
-          seq_num: decision_i.seq_num,
-          bank: decision_i.bank,
-          commits: decision_i.commits
-      };
-
-      refresh_clear_o[side] = choice[side].refresh_clear;
-      owed_set_o[side] = choice[side].owe;
-      owed_clear_o[side] = choice[side].owed_clear;
-
-      effect[side] = '{
-          alloc: choice[side].issue,
-          alloc_cancel: !quote,
-          store: choice[side].store,
-          store_cancel: !quote,
-          clear: choice[side].clear
-      };
-    end
-    tokens = 2'(choice[SIDE_BID].take) + 2'(choice[SIDE_ASK].take);
-  end
-
-  assign taken_o = tokens;
-
-  // Let the scanner take a third free slot, never on the decision's instrument
-  always_comb begin
-    scan_in_flight = 1'b0;
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (slots_i[slot].busy && slots_i[slot].status != SLOT_VOID
-          && {slots_i[slot].instrument, slots_i[slot].side} == candidate_index_i) begin
-        scan_in_flight = 1'b1;
-      end
-    end
-    scan_blocked = (decision_i.valid && decision_i.instrument == candidate_index_i[SIDE_INDEX_W-1:1])
-                || (ack_valid && {ack_i.instrument, ack_i.side} == candidate_index_i);
-    scan_alloc_o = candidate_i && candidate_owed_i && !scan_in_flight && !scan_blocked
-                && free_count_i >= (SI_W + 1)'(3)
-                && release_count_i < (SI_W + 1)'(2);
-    scan_slot = free_third_i;
-    scan_entry_o = '{
-        request: '{
-            kind: REQ_CANCEL,
-            quote: candidate_quote_i,
-            generation: generation_i,
-            seq_num: '0,
-            released: 1'b0,
-            kill: kill_i
-        },
-        live: 1'b1,
-        live_quote: candidate_quote_i
+    write_o[WRITE_ACK] = '{valid: ack_valid, index: ack_i.index, state: ack_state};
+    write_o[WRITE_BID] = '{
+        valid: active,
+        index: {decision_i.instrument, SIDE_BID},
+        state: decided[SIDE_BID].state
+    };
+    write_o[WRITE_ASK] = '{
+        valid: active,
+        index: {decision_i.instrument, SIDE_ASK},
+        state: decided[SIDE_ASK].state
+    };
+    write_o[WRITE_SCAN] = '{valid: scan_issue, index: candidate_index_i, state: scan_state};
+    write_o[WRITE_WITHDRAW] = '{
+        valid: withdraw_i.valid,
+        index: withdraw_i.index,
+        state: withdraw_state
     };
   end
 
-  // Queue ack releases first, then the scanner
-  assign release_push_o    = {scan_alloc_o, ack_valid && ack_action_o != ACK_FREE};
-  assign release_slot_o    = {scan_slot, SI_W'(ack_i.slot)};
+  assign pull_o = '{valid: pull_i.valid, index: pull_index};
 
-  // Write the flags of the ack step
-  assign live_write_o      = ack_install_o || ack_clear_live_o;
-  assign live_index_o      = {ack_i.instrument, ack_i.side};
-  assign live_value_o      = ack_install_o;
-  assign live_ram_write_o  = ack_install_o;
-  assign live_ram_quote_o  = ack_entry.request.quote;
-  assign refresh_ack_set_o = ack_refresh;
-
-  // Remember this resolution for the next update
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_ack_q         <= '0;
-      last_fill_q        <= '0;
-      last_decision_q    <= 1'b0;
-      last_instrument_q  <= '0;
-      last_effect_q      <= '0;
-      last_alloc_q       <= '0;
-      last_scan_q        <= 1'b0;
-      last_scan_index_q  <= '0;
-      last_scan_slot_q   <= '0;
-      last_freed_q       <= '0;
-      last_write_q       <= 1'b0;
-      last_write_index_q <= '0;
-      last_write_quote_q <= '0;
-    end else begin
-      last_ack_q        <= ack_effect;
-      last_fill_q       <= '{valid: fill_i.valid, instrument: fill_i.instrument};
-      last_decision_q   <= active;
-      last_instrument_q <= decision_i.instrument;
-      last_effect_q     <= effect;
-      for (int unsigned side = 0; side < 2; side++) begin
-        last_alloc_q[side] <= alloc_o[side] ? (SLOTS'(1) << direct_slot_o[side]) : '0;
-      end
-      last_scan_q        <= scan_alloc_o;
-      last_scan_index_q  <= candidate_index_i;
-      last_scan_slot_q   <= SLOTS'(1) << scan_slot;
-      last_freed_q       <= unheld_i;
-      last_write_q       <= ack_install_o;
-      last_write_index_q <= {ack_i.instrument, ack_i.side};
-      last_write_quote_q <= ack_entry.request.quote;
+  // Write the desired quote into the free entry of every side not in flight
+  always_comb begin
+    quote_write_o.instrument = decision_i.instrument;
+    for (int unsigned side = 0; side < 2; side++) begin
+      quote_write_o.valid[side] = decision_i.valid && !view[side].in_flight;
+      quote_write_o.entry[side] = !view[side].pointer;
+      quote_write_o.quote[side] = decision_i.side[side].desired;
     end
   end
 
-  assign last_write_o       = last_write_q;
-  assign last_write_index_o = last_write_index_q;
-  assign last_write_quote_o = last_write_quote_q;
-  assign last_freed_o       = last_freed_q;
-  assign last_decision_o    = last_decision_q;
-  assign last_alloc_o       = last_alloc_q;
-  assign last_scan_o        = last_scan_q;
-  assign last_scan_slot_o   = last_scan_slot_q;
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      previous_valid_q <= '0;
+      previous_entry_q <= '0;
+      previous_quote_q <= '0;
+    end else begin
+      previous_valid_q <= quote_write_o.valid;
+      previous_entry_q <= quote_write_o.entry;
+      previous_quote_q <= quote_write_o.quote;
+    end
+  end
+
+  // Form the requests
+  always_comb begin
+    for (int unsigned side = 0; side < 2; side++) begin
+      req_t request;
+      request = '0;
+      unique case (decided[side].action)
+        ACT_NEW: request.kind = REQ_NEW;
+        ACT_REPLACE: request.kind = REQ_REPLACE;
+        default: request.kind = REQ_CANCEL;
+      endcase
+      request.side = side_e'(side);
+      request.slot = SLOT_W'({decision_i.instrument, side_e'(side)});
+      request.instrument = decision_i.instrument;
+      request.generation = decision_i.generation;
+      request.seq_num = decision_i.seq_num;
+      if (decided[side].action == ACT_CANCEL) begin
+        request.price = live_quote[side].price;
+        request.quantity = live_quote[side].quantity;
+      end else begin
+        request.price = decision_i.side[side].desired.price;
+        request.quantity = decision_i.side[side].desired.quantity;
+      end
+      direct_push_o[side] = active && decided[side].issue;
+      direct_req_o[side] = request;
+    end
+
+    release_push_o = {scan_issue, ack_push};
+    for (int unsigned port = 0; port < 2; port++) begin
+      req_t             request;
+      logic [SIDE_INDEX_W-1:0] index;
+      quote_t           quote;
+      index = (port == 0) ? ack_i.index : candidate_index_i;
+      quote = (port == 0) ? ack_quote : scan_quote;
+      request = '0;
+      request.kind = REQ_CANCEL;
+      request.side = side_e'(index[0]);
+      request.slot = SLOT_W'(index);
+      request.instrument = index[SIDE_INDEX_W-1:1];
+      request.generation = generation_i;
+      request.price = quote.price;
+      request.quantity = quote.quantity;
+      release_req_o[port] = request;
+    end
+  end
+
+  // Set the replay bits of this resolution
+  always_comb begin
+    logic replay;
+    replay = active && !decision_i.mode_off && decision_i.fair
+          && (decision_i.position || decided[SIDE_BID].throttle || decided[SIDE_ASK].throttle);
+    replay_decision_o = '{valid: replay, instrument: decision_i.instrument};
+    replay_ack_o = '{valid: ack_replay, instrument: ack_i.index[SIDE_INDEX_W-1:1]};
+    replay_withdraw_o = '{valid: withdraw_i.valid, instrument: withdraw_i.index[SIDE_INDEX_W-1:1]};
+  end
 
   // Count the outcome of the update and the events
   always_comb begin
+    logic [1:0] issued;
+    logic [1:0] flagged;
+    logic [1:0] throttled;
+    issued = {decided[SIDE_ASK].issue, decided[SIDE_BID].issue};
+    flagged = {decided[SIDE_ASK].flag, decided[SIDE_BID].flag};
+    throttled = {decided[SIDE_ASK].throttle || decided[SIDE_ASK].owe,
+                 decided[SIDE_BID].throttle || decided[SIDE_BID].owe};
     events_o = '0;
     if (decision_i.valid) begin
       if (decision_i.stale) begin
@@ -669,7 +490,7 @@ module tmq_decision_resolve
         events_o.out_position = 2'd1;
       end else if (issued != '0) begin
         events_o.out_quoted = 2'd1;
-      end else if (stored != '0) begin
+      end else if (flagged != '0) begin
         events_o.out_in_flight = 2'd1;
       end else if (throttled != '0) begin
         events_o.out_throttled = 2'd1;
@@ -677,29 +498,69 @@ module tmq_decision_resolve
         events_o.out_unchanged = 2'd1;
       end
     end
-    events_o.replays = 2'(superseded[0]) + 2'(superseded[1]);
-    events_o.owed       = 2'(owed[0]) + 2'(owed[1]);
-    events_o.rejected   = 2'(ack_rejected);
-    events_o.released   = 2'(ack_valid && ack_action_o != ACK_FREE);
-    events_o.bad_ack    = 2'(ack_bad);
-    events_o.dropped    = 2'(ack_dropped);
+    if (active) begin
+      events_o.owed = 2'(decided[SIDE_BID].owe) + 2'(decided[SIDE_ASK].owe);
+    end
+    events_o.rejected = 2'(ack_rejected);
+    events_o.released = 2'(ack_push);
+    events_o.bad_ack  = 2'(ack_bad);
+    events_o.dropped  = 2'(ack_dropped) + 2'(withdraw_i.valid);
+    events_o.starved  = 2'(ack_push && ack_starved_i) + 2'(scan_issue && candidate_starved_i);
   end
 
-  // Check that an ack on a side being decided acts on the slot the decision sees
+  // Check that every request starts on a side that is not in flight
   for (genvar side = 0; side < 2; side++) begin : g_checks
-    assert property (@(posedge clk) disable iff (!rst_ni) active |-> ack_consistent[side])
-    else $error("tmq_decision_resolve: ack slot differs from the decision's view");
-
     assert property (@(posedge clk) disable iff (!rst_ni)
-      store_o[side] |-> view[side].in_flight && $onehot(
-        view[side].slot
-    ))
-    else $error("tmq_decision_resolve: pending entry stored for a side not in flight");
+      direct_push_o[side] |-> !view[side].in_flight)
+    else $error("tmq_decision_resolve: request issued on a side already in flight");
+
+    // Check that a decided cancel is issued or left owed or pending
+    assert property (@(posedge clk) disable iff (!rst_ni)
+      active && decided[side].action == ACT_CANCEL
+        |-> decided[side].issue || write_o[WRITE_BID+side].state.owed
+            || write_o[WRITE_BID+side].state.cancel_after)
+    else $error("tmq_decision_resolve: decided cancel dropped");
+
+    // Check that every request carries the generation of its update
+    assert property (@(posedge clk) disable iff (!rst_ni)
+      direct_push_o[side] |-> direct_req_o[side].generation == decision_i.generation)
+    else $error("tmq_decision_resolve: request with a foreign generation");
   end
 
-  // Check that scanner and decision never allocate one instrument together
   assert property (@(posedge clk) disable iff (!rst_ni)
-    scan_alloc_o |-> !(active && decision_i.instrument == candidate_index_i[SIDE_INDEX_W-1:1]))
-  else $error("tmq_decision_resolve: scanner and decision allocate one instrument");
+    scan_issue |-> !(ack_valid && ack_i.index == candidate_index_i))
+  else $error("tmq_decision_resolve: owed cancel on the side of this cycle's ack");
+
+  // Check that a withdrawal finds its queued quote in flight
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    withdraw_i.valid |-> withdraw_state_i.in_flight && !withdraw_state_i.sent
+      && !withdraw_state_i.cancel)
+  else $error("tmq_decision_resolve: withdrawn request was not a queued quote");
+
+  // Check that a cancel after ack on a live side is sent or left owed
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    ack_valid && ack_cancel |-> ack_push || ack_state.owed)
+  else $error("tmq_decision_resolve: cancel after ack dropped");
+
+  // Check that a requote after ack always asks for a replay
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    ack_valid && ack_state_i.requote_after && !kill_i |-> replay_ack_o.valid)
+  else $error("tmq_decision_resolve: requote after ack without a replay");
+
+  // Check that the kill stops every quote and every requote
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    kill_i |-> direct_push_o == '0 && taken_o == '0)
+  else $error("tmq_decision_resolve: quote issued under the kill");
+
+  // Check that every write stays inside the sides
+  for (genvar writer = 0; writer < 5; writer++) begin : g_write_checks
+    assert property (@(posedge clk) disable iff (!rst_ni)
+      write_o[writer].valid |-> 32'(write_o[writer].index) < 2 * CFG.instruments)
+    else $error("tmq_decision_resolve: side written outside the instruments");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    scan_issue |-> scan_state.cancel && scan_state.in_flight)
+  else $error("tmq_decision_resolve: scanner request is not a cancel");
 
 endmodule
