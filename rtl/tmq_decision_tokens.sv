@@ -32,9 +32,9 @@ module tmq_decision_tokens
   localparam int unsigned STAGE_EARLY = STAGE_BANK;
   localparam int unsigned STAGE_SLICE = STAGE_EARLY + 1;
   localparam int unsigned STAGE_FIRST = STAGE_SLICE + 1;
-  localparam int unsigned STAGE_DEFICIT = STAGE_RESOLVE - 4;
-  localparam int unsigned STAGE_BOUND = STAGE_RESOLVE - 2;
-  localparam int unsigned STAGE_OPTION = STAGE_RESOLVE - 1;
+  localparam int unsigned STAGE_DEFICIT = STAGE_RESOLVE - 5;
+  localparam int unsigned STAGE_BOUND = STAGE_RESOLVE - 3;
+  localparam int unsigned STAGE_OPTION = STAGE_RESOLVE - 2;
 
   // A deficit of up to 255 tokens of 2^31 cycles
   localparam int unsigned DEFICIT_W = 8 + 31;

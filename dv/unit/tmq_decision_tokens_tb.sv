@@ -6,7 +6,8 @@ module tmq_decision_tokens_tb;
   localparam int unsigned DUTS = 2;
   localparam bit FULL = 1'b0;
   localparam bit REDUCED = 1'b1;
-  localparam int unsigned LATENCY = STAGE_RESOLVE - STAGE_BANK;
+  // The early context is the stage 1 output, seen in cycle u+2, and resolves in u+21
+  localparam int unsigned LATENCY = STAGE_RESOLVE - STAGE_BANK - 1;
   localparam int unsigned MAX_INSTRUMENTS = 1 << INSTR_W;
 
   // Reduced build: 16 instruments and a 16-bit cycle count that wraps every 65,536 cycles
@@ -212,7 +213,7 @@ module tmq_decision_tokens_tb;
       slice_due[dut] = 1'b1;
     end
 
-    // Resolution of the update that entered 20 cycles ago
+    // Resolution of the update that entered 19 cycles ago
     #0.25;
     take = 0;
     if (in_flight[dut].size() != 0 && in_flight[dut][0].resolve_cycle == cycle[dut]) begin
