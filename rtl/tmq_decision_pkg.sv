@@ -4,9 +4,6 @@ package tmq_decision_pkg;
 
   import tmq_pkg::*;
 
-  // Bucket full time and cycle counter
-  localparam int unsigned TIME_W = 48;
-
   // Sides are indexed {instrument, side}, which is also the slot number of their requests
   localparam int unsigned SIDE_INDEX_W = INSTR_W + 1;
 
