@@ -119,6 +119,7 @@ module tmq_decision
   logic         [        CHUNK_W-1:0]           chunk_owed;
   logic                                         any_busy;
   logic                                         any_live;
+  logic                                         live_now;
 
   // Scanner
   logic                                         pick;
@@ -361,7 +362,8 @@ module tmq_decision
       .chunk_index_i     (chunk_index),
       .chunk_owed_o      (chunk_owed),
       .any_busy_o        (any_busy),
-      .any_live_o        (any_live)
+      .any_live_o        (any_live),
+      .live_now_o        (live_now)
   );
 
   // Owed-cancel scanner
@@ -537,7 +539,7 @@ module tmq_decision
 
   // Check that no side is live once the kill has drained
   assert property (@(posedge clk) disable iff (!rst_ni)
-    $past(draining_q) && !kill_active |-> !any_live && !any_busy)
+    $past(draining_q) && !kill_active |-> !live_now && !any_live && !any_busy)
   else $error("tmq_decision: side live after the kill drained");
 
   // Check that every owed cancel carries the present generation

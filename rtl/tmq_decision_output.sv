@@ -225,6 +225,41 @@ module tmq_decision_output
     req_valid_o |-> 32'(req_o.instrument) < CFG.instruments)
   else $error("tmq_decision_output: request for an instrument outside the engine");
 
+  // Check that the queues and the port hold at most one request of each side
+  logic [DIRECT_DEPTH+RELEASE_DEPTH:0]                   check_held;
+  logic [DIRECT_DEPTH+RELEASE_DEPTH:0][SIDE_INDEX_W-1:0] check_side;
+  logic                                                  check_twice;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < DIRECT_DEPTH; entry++) begin
+      logic [DQ_W-1:0] position;
+      position = DQ_W'(direct_head_q + DQ_W'(entry));
+      check_held[entry] = entry < 32'(direct_count_q);
+      check_side[entry] = {direct_q[position].request.instrument, direct_q[position].request.side};
+    end
+    for (int unsigned entry = 0; entry < RELEASE_DEPTH; entry++) begin
+      logic [RQ_W-1:0] position;
+      position = RQ_W'(release_head_q + RQ_W'(entry));
+      check_held[DIRECT_DEPTH+entry] = entry < 32'(release_count_q);
+      check_side[DIRECT_DEPTH+entry] = {
+        release_q[position].request.instrument, release_q[position].request.side
+      };
+    end
+    check_held[DIRECT_DEPTH+RELEASE_DEPTH] = port_valid_q;
+    check_side[DIRECT_DEPTH+RELEASE_DEPTH] = {port_q.instrument, port_q.side};
+    check_twice = 1'b0;
+    for (int unsigned first = 0; first <= DIRECT_DEPTH + RELEASE_DEPTH; first++) begin
+      for (int unsigned second = first + 1; second <= DIRECT_DEPTH + RELEASE_DEPTH; second++) begin
+        if (check_held[first] && check_held[second] && check_side[first] == check_side[second]) begin
+          check_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_ni) !check_twice)
+  else $error("tmq_decision_output: two requests of one side waiting at once");
+
   // Check that no quote enters the port register under the kill
   assert property (@(posedge clk) disable iff (!rst_ni)
     kill_i && load_direct |-> direct_head.kind == REQ_CANCEL)

@@ -33,7 +33,8 @@ module tmq_decision_sides
     output logic [        CHUNK_W-1:0] chunk_owed_o,
 
     output logic any_busy_o,
-    output logic any_live_o
+    output logic any_live_o,
+    output logic live_now_o
 );
 
   localparam int unsigned FLAG_W = $clog2(SIDES);
@@ -162,6 +163,7 @@ module tmq_decision_sides
   end
 
   assign any_live_o = any_live_q;
+  assign live_now_o = |live;
   assign any_busy_o = any_busy_q;
 
   // Gather the flag vectors for the checks
