@@ -22,20 +22,20 @@ module tmq_decision
     output logic       [INSTR_W:0] slice_addr_o,
     input  dec_slice_t             slice_i,
 
-    input  entry_evt_t                  entry_i,
-    input  replay_drop_t                replay_drop_i,
-    output logic                        replay_pick_valid_o,
-    input  logic                        replay_pick_ready_i,
-    output logic        [INSTR_W-1:0]   replay_pick_instrument_o,
+    input  entry_evt_t                 entry_i,
+    input  replay_drop_t               replay_drop_i,
+    output logic                       replay_pick_valid_o,
+    input  logic                       replay_pick_ready_i,
+    output logic         [INSTR_W-1:0] replay_pick_instrument_o,
 
-    input fill_evt_t                       fill_evt_i,
-    input pull_evt_t                       pull_evt_i,
-    input logic      [CFG.instruments-1:0] bank_select_i,
-    input logic      [          GEN_W-1:0] generation_i,
-    input logic                            kill_i,
-    output logic                           kill_draining_o,
-    input logic      [               15:0] global_depth_i,
-    input logic      [                8:0] global_rate_i,
+    input  fill_evt_t                       fill_evt_i,
+    input  pull_evt_t                       pull_evt_i,
+    input  logic      [CFG.instruments-1:0] bank_select_i,
+    input  logic      [          GEN_W-1:0] generation_i,
+    input  logic                            kill_i,
+    output logic                            kill_draining_o,
+    input  logic      [               15:0] global_depth_i,
+    input  logic      [                8:0] global_rate_i,
 
     output logic req_valid_o,
     input  logic req_ready_i,
@@ -76,81 +76,81 @@ module tmq_decision
   localparam int unsigned PORTS = 5;
 
   // Control state
-  logic                                         init_seen_q;
-  logic                                         ack_ready_q;
-  logic                                         running;
-  ack_step_t                                    ack_first_q;
-  ack_step_t                                    ack_second_q;
-  logic         [                1:0]           ack_hit_q;
-  logic                                         ack_starved_q;
-  fill_evt_t                                    fill_q;
-  logic         [                1:0]           fill_hit_q;
-  fill_evt_t    [ FILL_HISTORY-1:0]             fill_history_q;
-  logic                                         candidate_starved_q;
-  logic                                         kill_q;
-  logic                                         draining_q;
-  logic                                         kill_active;
-  logic                                         drain_done;
-  logic         [PRICE_W-1:0]                   threshold_q      [THRESHOLD_DELAY];
-  entry_evt_t   [  EARLY_DELAY-1:0]             early_history_q;
-  events_t                                      events_q;
-  events_t                                      events_d;
+  logic                                                 init_seen_q;
+  logic                                                 ack_ready_q;
+  logic                                                 running;
+  ack_step_t                                            ack_first_q;
+  ack_step_t                                            ack_second_q;
+  logic         [                1:0]                   ack_hit_q;
+  logic                                                 ack_starved_q;
+  fill_evt_t                                            fill_q;
+  logic         [                1:0]                   fill_hit_q;
+  fill_evt_t    [   FILL_HISTORY-1:0]                   fill_history_q;
+  logic                                                 candidate_starved_q;
+  logic                                                 kill_q;
+  logic                                                 draining_q;
+  logic                                                 kill_active;
+  logic                                                 drain_done;
+  logic         [        PRICE_W-1:0]                   threshold_q         [THRESHOLD_DELAY];
+  entry_evt_t   [    EARLY_DELAY-1:0]                   early_history_q;
+  events_t                                              events_q;
+  events_t                                              events_d;
 
   // Stage 19 and 20 registers
-  cons_t                                        s19_q;
-  decision_t                                    s20_q;
-  decision_t                                    s20_d;
+  cons_t                                                s19_q;
+  decision_t                                            s20_q;
+  decision_t                                            s20_d;
 
   // Quote data
-  quote_t       [                1:0][     1:0] entry_s20;
-  quote_write_t                                 quote_write;
-  quote_t       [                1:0][     1:0] ack_entry;
-  quote_t       [                1:0][     1:0] scan_entry;
+  quote_t       [                1:0][             1:0] entry_s20;
+  quote_write_t                                         quote_write;
+  quote_t       [                1:0][             1:0] ack_entry;
+  quote_t       [                1:0][             1:0] scan_entry;
 
   // Side state
-  side_write_t  [          PORTS-1:0]           side_write;
-  side_mark_t                                   pull_mark;
-  side_mark_t                                   refresh_mark;
-  side_mark_t                                   sent_mark;
+  side_write_t  [          PORTS-1:0]                   side_write;
+  side_mark_t                                           pull_mark;
+  side_mark_t                                           refresh_mark;
+  side_mark_t                                           sent_mark;
   logic         [          PORTS-1:0][SIDE_INDEX_W-1:0] peek_index;
-  side_state_t  [          PORTS-1:0]           peek;
-  logic         [          PORTS-1:0]           peek_sent_before;
-  logic         [  CHUNK_INDEX_W-1:0]           chunk_index;
-  logic         [        CHUNK_W-1:0]           chunk_owed;
-  logic                                         any_busy;
-  logic                                         any_live;
-  logic                                         live_now;
+  side_state_t  [          PORTS-1:0]                   peek;
+  logic         [          PORTS-1:0]                   peek_sent_before;
+  logic         [  CHUNK_INDEX_W-1:0]                   chunk_index;
+  logic         [        CHUNK_W-1:0]                   chunk_owed;
+  logic                                                 any_busy;
+  logic                                                 any_live;
+  logic                                                 live_now;
 
   // Scanner
-  logic                                         pick;
-  logic         [   SIDE_INDEX_W-1:0]           pick_index;
-  logic                                         candidate;
-  logic         [   SIDE_INDEX_W-1:0]           candidate_index;
-  logic                                         sweep_done;
+  logic                                                 pick;
+  logic         [   SIDE_INDEX_W-1:0]                   pick_index;
+  logic                                                 candidate;
+  logic         [   SIDE_INDEX_W-1:0]                   candidate_index;
+  logic                                                 sweep_done;
 
   // Replay bits and tokens
-  entry_evt_t   [                3:0]           replay_set;
-  entry_evt_t                                   replay_decision;
-  entry_evt_t                                   replay_ack;
-  entry_evt_t                                   replay_withdraw;
-  logic         [CFG.instruments-1:0]           starved;
-  logic         [                1:0]           token_available;
-  logic         [                1:0]           taken;
+  entry_evt_t   [                3:0]                   replay_set;
+  entry_evt_t                                           replay_decision;
+  entry_evt_t                                           replay_ack;
+  entry_evt_t                                           replay_withdraw;
+  logic         [CFG.instruments-1:0]                   starved;
+  logic         [                1:0]                   token_available;
+  logic         [                1:0]                   taken;
 
   // Resolution and output
-  logic         [                1:0]           direct_push;
-  req_t         [                1:0]           direct_req;
-  logic         [                1:0]           release_push;
-  req_t         [                1:0]           release_req;
-  logic         [             DQ_W:0]           direct_count;
-  logic                                         slack;
-  logic                                         guard;
-  logic         [             RQ_W:0]           release_count;
-  side_mark_t                                   withdraw;
-  side_mark_t                                   withdraw_q;
-  logic                                         output_empty;
-  events_t                                      resolve_events;
-  logic                                         ack_handshake;
+  logic         [                1:0]                   direct_push;
+  req_t         [                1:0]                   direct_req;
+  logic         [                1:0]                   release_push;
+  req_t         [                1:0]                   release_req;
+  logic         [             DQ_W:0]                   direct_count;
+  logic                                                 slack;
+  logic                                                 guard;
+  logic         [             RQ_W:0]                   release_count;
+  side_mark_t                                           withdraw;
+  side_mark_t                                           withdraw_q;
+  logic                                                 output_empty;
+  events_t                                              resolve_events;
+  logic                                                 ack_handshake;
 
   // Raise ack ready after the sweep, whatever the request port does
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -201,12 +201,22 @@ module tmq_decision
       ack_first_q <= '{
           valid: ack_handshake,
           index_ok:
-          32'(ack_i.slot) < SIDES && ack_i.slot == SLOT_W'({ack_i.instrument, ack_i.side}),
+          32'(
+          ack_i.slot
+          ) <
+          SIDES
+          &&
+          ack_i.slot
+          ==
+          SLOT_W
+          '(
+          {ack_i.instrument, ack_i.side}
+          ),
           index: SIDE_INDEX_W'(ack_i.slot),
           status: ack_i.status
       };
       ack_second_q <= ack_first_q;
-      withdraw_q   <= withdraw;
+      withdraw_q <= withdraw;
     end
   end
 
@@ -336,12 +346,12 @@ module tmq_decision
   );
 
   // Per-side control state
-  assign peek_index[PEEK_BID]  = {s19_q.ctx.instrument, SIDE_BID};
-  assign peek_index[PEEK_ASK]  = {s19_q.ctx.instrument, SIDE_ASK};
-  assign peek_index[PEEK_ACK]  = ack_first_q.index;
+  assign peek_index[PEEK_BID] = {s19_q.ctx.instrument, SIDE_BID};
+  assign peek_index[PEEK_ASK] = {s19_q.ctx.instrument, SIDE_ASK};
+  assign peek_index[PEEK_ACK] = ack_first_q.index;
   assign peek_index[PEEK_SCAN] = pick_index;
   assign peek_index[PEEK_WITHDRAW] = withdraw.index;
-  assign refresh_mark          = '{valid: fill_q.valid, index: {fill_q.instrument, fill_q.side}};
+  assign refresh_mark = '{valid: fill_q.valid, index: {fill_q.instrument, fill_q.side}};
 
   tmq_decision_sides #(
       .CFG    (CFG),
@@ -370,17 +380,17 @@ module tmq_decision
   tmq_decision_scanner #(
       .CFG(CFG)
   ) u_scanner (
-      .clk                (clk),
-      .rst_ni             (rst_ni),
-      .chunk_index_o      (chunk_index),
-      .chunk_owed_i       (chunk_owed),
-      .run_i              (running),
-      .pick_o             (pick),
-      .pick_index_o       (pick_index),
-      .candidate_o        (candidate),
-      .candidate_index_o  (candidate_index),
-      .sweep_restart_i    (!kill_active),
-      .sweep_done_o       (sweep_done)
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .chunk_index_o    (chunk_index),
+      .chunk_owed_i     (chunk_owed),
+      .run_i            (running),
+      .pick_o           (pick),
+      .pick_index_o     (pick_index),
+      .candidate_o      (candidate),
+      .candidate_index_o(candidate_index),
+      .sweep_restart_i  (!kill_active),
+      .sweep_done_o     (sweep_done)
   );
 
   // Token buckets
@@ -470,23 +480,23 @@ module tmq_decision
       .CFG  (CFG),
       .req_t(req_t)
   ) u_output (
-      .clk               (clk),
-      .rst_ni            (rst_ni),
-      .kill_i            (kill_active),
-      .direct_push_i     (direct_push),
-      .direct_req_i      (direct_req),
-      .release_push_i    (release_push),
-      .release_req_i     (release_req),
-      .direct_count_o    (direct_count),
-      .slack_o           (slack),
-      .guard_o           (guard),
-      .release_count_o   (release_count),
-      .withdraw_o        (withdraw),
-      .sent_o            (sent_mark),
-      .empty_o           (output_empty),
-      .req_valid_o       (req_valid_o),
-      .req_ready_i       (req_ready_i),
-      .req_o             (req_o)
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .kill_i         (kill_active),
+      .direct_push_i  (direct_push),
+      .direct_req_i   (direct_req),
+      .release_push_i (release_push),
+      .release_req_i  (release_req),
+      .direct_count_o (direct_count),
+      .slack_o        (slack),
+      .guard_o        (guard),
+      .release_count_o(release_count),
+      .withdraw_o     (withdraw),
+      .sent_o         (sent_mark),
+      .empty_o        (output_empty),
+      .req_valid_o    (req_valid_o),
+      .req_ready_i    (req_ready_i),
+      .req_o          (req_o)
   );
 
   // Register the event counts of this unit
@@ -538,8 +548,9 @@ module tmq_decision
   else $error("tmq_decision: quote followed another beat on the port after the kill");
 
   // Check that no side is live once the kill has drained
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    $past(draining_q) && !kill_active |-> !live_now && !any_live && !any_busy)
+  assert property (@(posedge clk) disable iff (!rst_ni) $past(
+      draining_q
+  ) && !kill_active |-> !live_now && !any_live && !any_busy)
   else $error("tmq_decision: side live after the kill drained");
 
   // Check that every owed cancel carries the present generation

@@ -16,15 +16,15 @@ module tmq_decision_output
     // verilator lint_on SYNCASYNCNET
     input logic kill_i,
 
-    input logic [1:0]       direct_push_i,
-    input req_t [1:0]       direct_req_i,
-    input logic [1:0]       release_push_i,
-    input req_t [1:0]       release_req_i,
+    input logic [1:0] direct_push_i,
+    input req_t [1:0] direct_req_i,
+    input logic [1:0] release_push_i,
+    input req_t [1:0] release_req_i,
 
-    output logic [  DQ_W:0] direct_count_o,
-    output logic            slack_o,
-    output logic            guard_o,
-    output logic [  RQ_W:0] release_count_o,
+    output logic [DQ_W:0] direct_count_o,
+    output logic          slack_o,
+    output logic          guard_o,
+    output logic [RQ_W:0] release_count_o,
 
     output side_mark_t withdraw_o,
     output side_mark_t sent_o,

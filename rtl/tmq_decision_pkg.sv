@@ -53,11 +53,11 @@ package tmq_decision_pkg;
 
   // Stage 20 view of one side of the update
   typedef struct packed {
-    logic             enable;
-    quote_t           desired;
-    quote_t [1:0]     entry;
-    logic   [1:0]     moved_entry;
-    logic             moved_previous;
+    logic         enable;
+    quote_t       desired;
+    quote_t [1:0] entry;
+    logic [1:0]   moved_entry;
+    logic         moved_previous;
   } side_view_t;
 
   // Update at stage 20, registered for the resolution
@@ -99,7 +99,7 @@ package tmq_decision_pkg;
       result.cancel_after = 1'b1;
       result.forced = 1'b1;
     end else if (state.live) begin
-      result.owed = 1'b1;
+      result.owed   = 1'b1;
       result.forced = 1'b1;
     end
     return result;

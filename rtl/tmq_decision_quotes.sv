@@ -15,30 +15,30 @@ module tmq_decision_quotes
     input logic              init_active_i,
     input logic [INIT_W-1:0] init_index_i,
 
-    input  logic                           read_i,
-    input  logic   [INSTR_W-1:0]           read_instrument_i,
-    output quote_t [        1:0][     1:0] entry_o,
+    input  logic                      read_i,
+    input  logic   [INSTR_W-1:0]      read_instrument_i,
+    output quote_t [        1:0][1:0] entry_o,
 
     input quote_write_t write_i,
 
-    input  logic                           ack_read_i,
-    input  logic   [INSTR_W-1:0]           ack_instrument_i,
-    output quote_t [        1:0][     1:0] ack_entry_o,
+    input  logic                      ack_read_i,
+    input  logic   [INSTR_W-1:0]      ack_instrument_i,
+    output quote_t [        1:0][1:0] ack_entry_o,
 
-    input  logic                           scan_read_i,
-    input  logic   [INSTR_W-1:0]           scan_instrument_i,
-    output quote_t [        1:0][     1:0] scan_entry_o
+    input  logic                      scan_read_i,
+    input  logic   [INSTR_W-1:0]      scan_instrument_i,
+    output quote_t [        1:0][1:0] scan_entry_o
 );
 
   // Resolution writes reach the RAMs one cycle late, and the stage 20 view forwards them
-  quote_write_t                           write_q;
-  quote_write_t                           older_q;
-  logic         [INSTR_W-1:0]             read_instrument_q;
+  quote_write_t                    write_q;
+  quote_write_t                    older_q;
+  logic         [INSTR_W-1:0]      read_instrument_q;
 
-  logic         [        1:0][     1:0]   ram_we;
-  logic         [     AW-1:0]             ram_waddr;
-  quote_t       [        1:0]             ram_wdata;
-  quote_t       [        1:0][     1:0]   pipe_rdata;
+  logic         [        1:0][1:0] ram_we;
+  logic         [     AW-1:0]      ram_waddr;
+  quote_t       [        1:0]      ram_wdata;
+  quote_t       [        1:0][1:0] pipe_rdata;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -15,26 +15,26 @@ module tmq_decision_resolve
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    input decision_t              decision_i,
-    input side_state_t [     1:0] decision_state_i,
-    input logic        [     1:0] ack_hit_i,
-    input logic        [     1:0] fill_hit_i,
-    input logic                   kill_i,
+    input decision_t               decision_i,
+    input side_state_t [      1:0] decision_state_i,
+    input logic        [      1:0] ack_hit_i,
+    input logic        [      1:0] fill_hit_i,
+    input logic                    kill_i,
     input logic        [GEN_W-1:0] generation_i,
 
-    input ack_step_t                  ack_i,
-    input side_state_t                ack_state_i,
-    input logic                       ack_sent_before_i,
-    input quote_t      [1:0][1:0]     ack_entry_i,
-    input logic                       ack_starved_i,
+    input ack_step_t              ack_i,
+    input side_state_t            ack_state_i,
+    input logic                   ack_sent_before_i,
+    input quote_t      [1:0][1:0] ack_entry_i,
+    input logic                   ack_starved_i,
 
     input pull_evt_t pull_i,
 
-    input logic                              candidate_i,
-    input logic        [SIDE_INDEX_W-1:0]    candidate_index_i,
-    input side_state_t                       candidate_state_i,
-    input quote_t      [         1:0][1:0]   candidate_entry_i,
-    input logic                              candidate_starved_i,
+    input logic                                candidate_i,
+    input logic        [SIDE_INDEX_W-1:0]      candidate_index_i,
+    input side_state_t                         candidate_state_i,
+    input quote_t      [             1:0][1:0] candidate_entry_i,
+    input logic                                candidate_starved_i,
 
     input side_mark_t  withdraw_i,
     input side_state_t withdraw_state_i,
@@ -80,44 +80,44 @@ module tmq_decision_resolve
     logic        flag;
   } side_result_t;
 
-  logic         [               1:0] previous_valid_q;
-  logic         [               1:0] previous_entry_q;
-  quote_t       [               1:0] previous_quote_q;
+  logic         [             1:0] previous_valid_q;
+  logic         [             1:0] previous_entry_q;
+  quote_t       [             1:0] previous_quote_q;
 
   // Ack step
-  logic                              ack_valid;
-  logic                              ack_bad;
-  logic                              ack_rejected;
-  logic                              ack_sweep;
-  logic                              ack_cancel;
-  logic                              ack_push;
-  logic                              ack_dropped;
-  logic                              ack_replay;
-  side_state_t                       ack_state;
-  quote_t                            ack_quote;
+  logic                            ack_valid;
+  logic                            ack_bad;
+  logic                            ack_rejected;
+  logic                            ack_sweep;
+  logic                            ack_cancel;
+  logic                            ack_push;
+  logic                            ack_dropped;
+  logic                            ack_replay;
+  side_state_t                     ack_state;
+  quote_t                          ack_quote;
 
   // Decision step
-  logic                              active;
-  side_state_t  [               1:0] view;
-  quote_t       [               1:0] live_quote;
-  logic         [               1:0] moved_live;
-  logic         [               1:0] moved_request;
-  side_result_t [               1:0] decided;
-  logic         [               1:0] budget;
-  logic         [               1:0] token;
-  logic                              bid_request;
+  logic                            active;
+  side_state_t  [             1:0] view;
+  quote_t       [             1:0] live_quote;
+  logic         [             1:0] moved_live;
+  logic         [             1:0] moved_request;
+  side_result_t [             1:0] decided;
+  logic         [             1:0] budget;
+  logic         [             1:0] token;
+  logic                            bid_request;
 
   // Scanner step
-  logic                              scan_sweep;
-  logic                              scan_eligible;
-  logic                              scan_blocked;
-  logic                              scan_issue;
-  side_state_t                       scan_view;
-  side_state_t                       scan_state;
-  quote_t                            scan_quote;
-  side_state_t                       withdraw_state;
+  logic                            scan_sweep;
+  logic                            scan_eligible;
+  logic                            scan_blocked;
+  logic                            scan_issue;
+  side_state_t                     scan_view;
+  side_state_t                     scan_state;
+  quote_t                          scan_quote;
+  side_state_t                     withdraw_state;
 
-  logic         [SIDE_INDEX_W-1:0]   pull_index;
+  logic         [SIDE_INDEX_W-1:0] pull_index;
 
   assign pull_index = {pull_i.instrument, pull_i.side};
 
@@ -186,10 +186,10 @@ module tmq_decision_resolve
   // Find each side of the update as the ack, fill and pull leave it
   always_comb begin
     for (int unsigned side = 0; side < 2; side++) begin
-      side_state_t state;
-      logic        previous;
-      logic [1:0]  moved;
-      quote_t [1:0] entry;
+      side_state_t       state;
+      logic              previous;
+      logic        [1:0] moved;
+      quote_t      [1:0] entry;
 
       if (ack_valid && ack_hit_i[side]) begin
         state = ack_state;
@@ -232,17 +232,16 @@ module tmq_decision_resolve
   endfunction
 
   // Decide one side with the tokens and beats left to it
-  function automatic side_result_t decide(input side_state_t state, input logic enable,
-                                          input logic live_moved, input logic request_moved,
-                                          input logic position, input logic token_ok,
-                                          input logic budget_ok);
+  function automatic side_result_t decide(
+      input side_state_t state, input logic enable, input logic live_moved,
+      input logic request_moved, input logic position, input logic token_ok, input logic budget_ok);
     side_result_t outcome;
     logic         quote;
     outcome = '0;
     outcome.state = state;
     if (!state.in_flight) begin
-      outcome.action = act(enable && !(state.owed && state.forced), state.live, state.refresh,
-                          live_moved);
+      outcome.action =
+          act(enable && !(state.owed && state.forced), state.live, state.refresh, live_moved);
       quote = outcome.action inside {ACT_NEW, ACT_REPLACE};
       if (quote) begin
         if (position) begin
@@ -341,8 +340,7 @@ module tmq_decision_resolve
     scan_sweep = kill_i || candidate_starved_i;
     scan_eligible = candidate_i && scan_view.live && !scan_view.in_flight
                  && (scan_view.owed || scan_sweep);
-    scan_blocked = decision_i.valid
-                && decision_i.instrument == candidate_index_i[SIDE_INDEX_W-1:1];
+    scan_blocked = decision_i.valid && decision_i.instrument == candidate_index_i[SIDE_INDEX_W-1:1];
     scan_issue = scan_eligible && !scan_blocked
               && release_count_i + (RQ_W + 1)'(ack_push) < (RQ_W + 1)'(2);
     scan_quote = candidate_entry_i[candidate_index_i[0]][scan_view.pointer];
@@ -362,7 +360,7 @@ module tmq_decision_resolve
     withdraw_state.cancel_after = 1'b0;
     withdraw_state.requote_after = 1'b0;
     if (withdraw_state_i.live) begin
-      withdraw_state.owed = 1'b1;
+      withdraw_state.owed   = 1'b1;
       withdraw_state.forced = 1'b1;
     end
   end
@@ -435,14 +433,14 @@ module tmq_decision_resolve
         request.quantity = decision_i.side[side].desired.quantity;
       end
       direct_push_o[side] = active && decided[side].issue;
-      direct_req_o[side] = request;
+      direct_req_o[side]  = request;
     end
 
     release_push_o = {scan_issue, ack_push};
     for (int unsigned port = 0; port < 2; port++) begin
-      req_t             request;
-      logic [SIDE_INDEX_W-1:0] index;
-      quote_t           quote;
+      req_t                      request;
+      logic   [SIDE_INDEX_W-1:0] index;
+      quote_t                    quote;
       index = (port == 0) ? ack_i.index : candidate_index_i;
       quote = (port == 0) ? ack_quote : scan_quote;
       request = '0;
@@ -464,7 +462,10 @@ module tmq_decision_resolve
           && (decision_i.position || decided[SIDE_BID].throttle || decided[SIDE_ASK].throttle);
     replay_decision_o = '{valid: replay, instrument: decision_i.instrument};
     replay_ack_o = '{valid: ack_replay, instrument: ack_i.index[SIDE_INDEX_W-1:1]};
-    replay_withdraw_o = '{valid: withdraw_i.valid, instrument: withdraw_i.index[SIDE_INDEX_W-1:1]};
+    replay_withdraw_o = '{
+        valid: withdraw_i.valid,
+        instrument: withdraw_i.index[SIDE_INDEX_W-1:1]
+    };
   end
 
   // Count the outcome of the update and the events
@@ -474,8 +475,10 @@ module tmq_decision_resolve
     logic [1:0] throttled;
     issued = {decided[SIDE_ASK].issue, decided[SIDE_BID].issue};
     flagged = {decided[SIDE_ASK].flag, decided[SIDE_BID].flag};
-    throttled = {decided[SIDE_ASK].throttle || decided[SIDE_ASK].owe,
-                 decided[SIDE_BID].throttle || decided[SIDE_BID].owe};
+    throttled = {
+      decided[SIDE_ASK].throttle || decided[SIDE_ASK].owe,
+      decided[SIDE_BID].throttle || decided[SIDE_BID].owe
+    };
     events_o = '0;
     if (decision_i.valid) begin
       if (decision_i.stale) begin

@@ -39,26 +39,25 @@ module tmq_decision_sides
 
   localparam int unsigned FLAG_W = $clog2(SIDES);
 
-  side_state_t [  SIDES-1:0] state_q;
-  side_state_t [  SIDES-1:0] state_d;
-  side_state_t [  PEEKS-1:0] peek_q;
-  logic        [  PEEKS-1:0] peek_sent_before_q;
-  logic        [  SIDES-1:0] live;
-  logic        [  SIDES-1:0] busy;
-  logic        [ CHUNKS-1:0] live_chunk_q;
-  logic        [ CHUNKS-1:0] busy_chunk_q;
-  logic                      any_live_q;
-  logic                      any_busy_q;
+  side_state_t [ SIDES-1:0] state_q;
+  side_state_t [ SIDES-1:0] state_d;
+  side_state_t [ PEEKS-1:0] peek_q;
+  logic        [ PEEKS-1:0] peek_sent_before_q;
+  logic        [ SIDES-1:0] live;
+  logic        [ SIDES-1:0] in_flight;
+  logic        [ SIDES-1:0] owed;
+  logic        [ SIDES-1:0] busy;
+  logic        [CHUNKS-1:0] live_chunk_q;
+  logic        [CHUNKS-1:0] busy_chunk_q;
+  logic                     any_live_q;
+  logic                     any_busy_q;
 
   // Apply every step of this cycle to one side. The writers come in step order, so a later
   // one replaces an earlier one; each writer already includes the pull of its own side.
-  function automatic side_state_t next_state(input side_state_t state,
-                                             input logic [SIDE_INDEX_W-1:0] index,
-                                             input side_write_t [WRITERS-1:0] write,
-                                             input side_mark_t pull_mark,
-                                             input side_mark_t refresh_mark,
-                                             input side_mark_t sent_mark,
-                                             input logic with_sent);
+  function automatic side_state_t next_state(
+      input side_state_t state, input logic [SIDE_INDEX_W-1:0] index,
+      input side_write_t [WRITERS-1:0] write, input side_mark_t pull_mark,
+      input side_mark_t refresh_mark, input side_mark_t sent_mark, input logic with_sent);
     side_state_t result;
     logic        written;
     result  = state;
@@ -127,19 +126,25 @@ module tmq_decision_sides
   // Give the scanner the sides of one chunk that owe a cancel. Under the kill, and on starved
   // instruments, every live side that is not in flight owes one.
   always_comb begin
+    logic [  CHUNK_W-1:0] chunk_live;
+    logic [  CHUNK_W-1:0] chunk_in_flight;
+    logic [  CHUNK_W-1:0] chunk_owed;
+    logic [CHUNK_W/2-1:0] chunk_starved;
+    chunk_live = live[32'(chunk_index_i)*CHUNK_W+:CHUNK_W];
+    chunk_in_flight = in_flight[32'(chunk_index_i)*CHUNK_W+:CHUNK_W];
+    chunk_owed = owed[32'(chunk_index_i)*CHUNK_W+:CHUNK_W];
+    chunk_starved = starved_i[32'(chunk_index_i)*(CHUNK_W/2)+:(CHUNK_W/2)];
     for (int unsigned bit_index = 0; bit_index < CHUNK_W; bit_index++) begin
-      int unsigned position;
-      logic        sweep;
-      position = 32'(chunk_index_i) * CHUNK_W + bit_index;
-      sweep = kill_i || starved_i[position/2];
-      chunk_owed_o[bit_index] = state_q[position].live && !state_q[position].in_flight
-                             && (state_q[position].owed || sweep);
+      chunk_owed_o[bit_index] = chunk_live[bit_index] && !chunk_in_flight[bit_index]
+          && (chunk_owed[bit_index] || kill_i || chunk_starved[bit_index>>1]);
     end
   end
 
   // Reduce the live, in-flight and owed bits in two registered levels
   always_comb begin
     for (int unsigned position = 0; position < SIDES; position++) begin
+      in_flight[position] = state_q[position].in_flight;
+      owed[position] = state_q[position].owed;
       live[position] = state_q[position].live;
       busy[position] = state_q[position].live || state_q[position].in_flight
                     || state_q[position].owed || state_q[position].cancel_after;
