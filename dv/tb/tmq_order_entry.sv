@@ -29,6 +29,7 @@ module tmq_order_entry
   int unsigned delay_min = 4;
   int unsigned delay_max = 12;
   int unsigned reject_other_permille = 0;
+  int unsigned reject_unknown_permille = 0;
   int unsigned mismatch_permille = 0;
   int unsigned ack_idle_permille = 0;
 
@@ -39,11 +40,12 @@ module tmq_order_entry
     logic [31:0] quantity;
   } order_t;
 
-  // Ack waiting for its due cycle
+  // Ack waiting for its due cycle, with the order as it was before the request
   typedef struct {
     ack_t   ack;
     longint due;
     bit     bogus;
+    order_t previous;
   } pending_ack_t;
 
   order_t       book_orders    [1024] [2];
@@ -66,6 +68,13 @@ module tmq_order_entry
   int unsigned rejects_unknown = 0;
   int unsigned rejects_other = 0;
 
+  // Unacknowledged requests now and at their peak
+  int unsigned unacked = 0;
+  int unsigned unacked_peak = 0;
+
+  // Status forced on the next ack of a side, -1 for none
+  int          forced_status  [1024] [2];
+
   initial begin
     ack_valid_o = 1'b0;
     ack_o = '0;
@@ -78,19 +87,24 @@ module tmq_order_entry
       for (int s = 0; s < 2; s++) begin
         book_orders[i][s] = '{live: 1'b0, price: '0, quantity: '0};
         in_flight[i][s]   = 1'b0;
+        forced_status[i][s] = -1;
       end
     end
+    unacked = 0;
+    unacked_peak = 0;
     ack_queue.delete();
     held.delete();
   endfunction
 
   // Queue an ack in due order
-  function automatic void schedule(ack_t ack, longint due, bit bogus = 1'b0);
+  function automatic void schedule(ack_t ack, longint due, bit bogus = 1'b0,
+                                   order_t previous = '{live: 1'b0, price: '0, quantity: '0});
     pending_ack_t entry;
     int position;
     entry.ack = ack;
     entry.due = due;
     entry.bogus = bogus;
+    entry.previous = previous;
     position = ack_queue.size();
     while (position > 0 && ack_queue[position-1].due > due) position--;
     ack_queue.insert(position, entry);
@@ -107,15 +121,35 @@ module tmq_order_entry
     return ack;
   endfunction
 
+  // Reject a request: an unknown order is gone at the exchange, any other reject changes nothing
+  function automatic ack_status_e reject_as(req_t req, ack_status_e status);
+    if (status == ACK_REJECT_UNKNOWN) begin
+      rejects_unknown++;
+      book_orders[req.instrument][req.side].live = 1'b0;
+    end else begin
+      rejects_other++;
+    end
+    return status;
+  endfunction
+
   // Apply a request to the resting orders and pick its status
   function automatic ack_status_e apply_request(req_t req);
     int i;
     int s;
     i = int'(req.instrument);
     s = int'(req.side);
-    if (reject_other_permille > 0 && $urandom_range(0, 999) < reject_other_permille) begin
-      rejects_other++;
-      return ACK_REJECT_OTHER;
+
+    // Forced status, then random rejects
+    if (forced_status[i][s] >= 0) begin
+      ack_status_e status;
+      status = ack_status_e'(forced_status[i][s]);
+      forced_status[i][s] = -1;
+      if (status != ACK_ACCEPTED) return reject_as(req, status);
+    end else if (reject_other_permille > 0 && $urandom_range(0, 999) < reject_other_permille) begin
+      return reject_as(req, ACK_REJECT_OTHER);
+    end else if (reject_unknown_permille > 0 &&
+                 $urandom_range(0, 999) < reject_unknown_permille) begin
+      return reject_as(req, ACK_REJECT_UNKNOWN);
     end
     case (req.kind)
       REQ_NEW: begin
@@ -165,7 +199,10 @@ module tmq_order_entry
       end
     end else begin
       if (ack_valid_o && ack_ready_i) begin
-        if (!presented_bogus) in_flight[ack_o.instrument][ack_o.side] = 1'b0;
+        if (!presented_bogus) begin
+          in_flight[ack_o.instrument][ack_o.side] = 1'b0;
+          if (unacked > 0) unacked--;
+        end
         acks_sent <= acks_sent + 1;
         last_ack_cycle <= cycle_i;
       end
@@ -177,8 +214,15 @@ module tmq_order_entry
                    cycle_i, req_i.instrument, side_name(req_i.side),
                    in_flight_since[req_i.instrument][req_i.side], req_text(req_i));
         end
+        if (req_i.slot != {req_i.instrument, req_i.side}) begin
+          errors++;
+          $display("[%0d] ERROR slot %0d differs from instrument and side: %s", cycle_i,
+                   req_i.slot, req_text(req_i));
+        end
         in_flight[req_i.instrument][req_i.side] = 1'b1;
         in_flight_since[req_i.instrument][req_i.side] = cycle_i;
+        unacked++;
+        if (unacked > unacked_peak) unacked_peak = unacked;
         held_entry.previous = book_orders[req_i.instrument][req_i.side];
         ack = make_ack(req_i, apply_request(req_i));
         if (!auto_ack) begin
@@ -193,7 +237,7 @@ module tmq_order_entry
             schedule(bogus, due, 1'b1);
             injected_mismatches++;
           end
-          schedule(ack, due);
+          schedule(ack, due, 1'b0, held_entry.previous);
         end
       end
 
@@ -227,6 +271,70 @@ module tmq_order_entry
   task automatic queue_ack(input ack_t ack, input longint due, input bit bogus = 1'b0);
     schedule(ack, due, bogus);
   endtask
+
+  // Acks after a random delay drawn per request, so they return out of order across sides
+  function automatic void slow_acks(int unsigned minimum = 2000, int unsigned maximum = 6000);
+    auto_ack  = 1'b1;
+    delay_min = minimum;
+    delay_max = maximum;
+  endfunction
+
+  // Acks a few cycles after each request, in request order or nearly
+  function automatic void fast_acks(int unsigned minimum = 4, int unsigned maximum = 12);
+    auto_ack  = 1'b1;
+    delay_min = minimum;
+    delay_max = maximum;
+  endfunction
+
+  // Random reject rates in permille
+  function automatic void reject_rates(int unsigned unknown_permille,
+                                       int unsigned other_permille);
+    reject_unknown_permille = unknown_permille;
+    reject_other_permille   = other_permille;
+  endfunction
+
+  // Change the status of an ack that is queued or held, undoing the request where it is refused
+  function automatic ack_t restatus(ack_t ack, order_t previous, ack_status_e status);
+    if (status == ack.status) return ack;
+    if (status == ACK_REJECT_UNKNOWN) begin
+      rejects_unknown++;
+      book_orders[ack.instrument][ack.side].live = 1'b0;
+    end else if (status != ACK_ACCEPTED) begin
+      rejects_other++;
+      book_orders[ack.instrument][ack.side] = previous;
+    end
+    ack.status = status;
+    return ack;
+  endfunction
+
+  // Force the status of the next ack of one side: the one already waiting, else the ack of the
+  // next request. Accepting a request that was refused is not undone at the exchange.
+  function automatic void force_next_status(int unsigned instrument, side_e side,
+                                            ack_status_e status);
+    for (int n = 0; n < ack_queue.size(); n++) begin
+      if (!ack_queue[n].bogus && ack_queue[n].ack.instrument == INSTR_W'(instrument) &&
+          ack_queue[n].ack.side == side) begin
+        ack_queue[n].ack = restatus(ack_queue[n].ack, ack_queue[n].previous, status);
+        return;
+      end
+    end
+    for (int n = 0; n < held.size(); n++) begin
+      if (held[n].ack.instrument == INSTR_W'(instrument) && held[n].ack.side == side) begin
+        held[n].ack = restatus(held[n].ack, held[n].previous, status);
+        return;
+      end
+    end
+    forced_status[instrument[INSTR_W-1:0]][side] = int'(status);
+  endfunction
+
+  // Peak of unacknowledged requests since reset or the last restart of the peak
+  function automatic int unsigned peak_unacked();
+    return unacked_peak;
+  endfunction
+
+  function automatic void restart_peak();
+    unacked_peak = unacked;
+  endfunction
 
   // Fill part or all of a resting order; returns the fill quantity, 0 if none
   function automatic int fill_order(int unsigned instrument, side_e side, int unsigned quantity);

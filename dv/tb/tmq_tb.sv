@@ -707,7 +707,8 @@ module tmq_tb;
     end
   endtask
 
-  // Outcome counters add up to accepted, and port counters match the handshakes
+  // Outcome counters add up to accepted updates and replays, and port counters match the
+  // handshakes
   task automatic check_outcome_sum();
     logic   [31:0] counters [COUNTERS];
     logic   [31:0] outcomes;
@@ -717,16 +718,21 @@ module tmq_tb;
     outcomes = '0;
     for (int c = CNT_OUTCOME_FIRST; c <= CNT_OUTCOME_LAST; c++) outcomes += counters[c];
     note($sformatf(
-         "accepted %0d, outcomes %0d, requests %0d, acks %0d, fills %0d",
+         "accepted %0d, replays %0d, outcomes %0d, requests %0d, acks %0d, fills %0d",
          counters[CNT_ACCEPTED],
+         counters[CNT_REPLAYS],
          outcomes,
          counters[CNT_REQUESTS],
          counters[CNT_ACKS],
          counters[CNT_FILLS]
          ));
-    if (counters[CNT_ACCEPTED] != outcomes) begin
+    if (counters[CNT_ACCEPTED] + counters[CNT_REPLAYS] != outcomes) begin
       fail($sformatf(
-           "accepted %0d differs from the outcome sum %0d", counters[CNT_ACCEPTED], outcomes));
+           "accepted %0d plus replays %0d differs from the outcome sum %0d",
+           counters[CNT_ACCEPTED],
+           counters[CNT_REPLAYS],
+           outcomes
+           ));
     end
     if (counters[CNT_ACCEPTED] != 32'(book_count)) begin
       fail($sformatf("accepted %0d, book handshakes %0d", counters[CNT_ACCEPTED], book_count));

@@ -35,13 +35,13 @@ package tmq_tb_pkg;
   localparam int CNT_STALE = 2;
   localparam int CNT_NO_FAIR = 3;
   localparam int CNT_QUOTED = 4;
-  localparam int CNT_PENDING = 5;
+  localparam int CNT_IN_FLIGHT = 5;
   localparam int CNT_UNCHANGED = 6;
   localparam int CNT_THROTTLED = 7;
   localparam int CNT_POSITION = 8;
   localparam int CNT_KILLED = 9;
   localparam int CNT_MODE_OFF = 10;
-  localparam int CNT_SUPERSEDED = 11;
+  localparam int CNT_REPLAYS = 11;
   localparam int CNT_DROPPED = 12;
   localparam int CNT_REJECTED = 13;
   localparam int CNT_RELEASED = 14;
@@ -50,23 +50,29 @@ package tmq_tb_pkg;
   localparam int CNT_ACKS = 17;
   localparam int CNT_FILLS = 18;
   localparam int CNT_OWED = 19;
+  localparam int CNT_REPLAY_DROPPED = 20;
+  localparam int CNT_STARVED = 21;
   localparam int CNT_OUTCOME_FIRST = CNT_STALE;
   localparam int CNT_OUTCOME_LAST = CNT_MODE_OFF;
+
+  // Old name of index 11, read only by tests of the pending-quote store that the per-side
+  // decision replaced
+  localparam int CNT_SUPERSEDED = CNT_REPLAYS;
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam string COUNTER_NAMES[20] = '{
+  localparam string COUNTER_NAMES[22] = '{
       "accepted",
       "gap",
       "out_stale",
       "out_no_fair",
       "out_quoted",
-      "out_pending",
+      "out_in_flight",
       "out_unchanged",
       "out_throttled",
       "out_position",
       "out_killed",
       "out_mode_off",
-      "superseded",
+      "replays",
       "dropped",
       "rejected",
       "released",
@@ -74,7 +80,9 @@ package tmq_tb_pkg;
       "requests",
       "acks",
       "fills",
-      "owed"
+      "owed",
+      "replay_dropped",
+      "starved"
   };
 
   // Request as seen at the port
