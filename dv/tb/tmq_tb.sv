@@ -205,6 +205,11 @@ module tmq_tb;
   longint               request_count = 0;
   longint               ack_count = 0;
 
+  // Request beat waiting on the port since a cycle, and the read in flight
+  bit                   request_waiting = 1'b0;
+  longint               request_valid_cycle = 0;
+  logic          [11:0] read_address;
+
   bit                   watch_book_ready = 1'b0;
   book_t                scratch_book;
 
@@ -264,6 +269,7 @@ module tmq_tb;
     active_record.delete();
     for (int i = 0; i < 1024; i++) tb_position[i] = '0;
     book_count = 0;
+    request_waiting = 1'b0;
     fill_count = 0;
     request_count = 0;
     ack_count = 0;
@@ -325,14 +331,23 @@ module tmq_tb;
             add_position(tb_position[fill_data.instrument], fill_data.quantity);
         sb.fill(fill_data, cycle);
       end
+      if (req_valid && !request_waiting) begin
+        request_waiting = 1'b1;
+        request_valid_cycle = cycle;
+      end
       if (req_valid && req_ready) begin
         request_count++;
-        sb.request(req_data, cycle);
+        request_waiting = 1'b0;
+        sb.request(req_data, request_valid_cycle, cycle);
       end
       if (ack_valid && ack_ready) begin
         ack_count++;
         sb.ack(ack_data, cycle);
       end
+
+      // STATUS reads bound the kill's drain
+      if (arvalid && arready) read_address = araddr;
+      if (rvalid && rready && read_address == REG_STATUS) sb.status(rdata, cycle);
 
       // Writes take effect in the model at their response
       if (awvalid && awready && wvalid && wready) begin
@@ -351,6 +366,7 @@ module tmq_tb;
             window_write(write_address, write_data);
           end
           if (write_address == REG_POS_VALUE) pos_value = write_data;
+          if (write_address == REG_GLOBAL_DEPTH) sb.set_global_depth(write_data);
           if (write_address == REG_STAGE) begin
             staged_record[int'(write_data[INSTR_W-1:0])] = window;
             sb.stage(int'(write_data[INSTR_W-1:0]), window);

@@ -144,7 +144,7 @@ task automatic test_registers();
   logic    [31:0] read_value;
   record_t        rec;
   record_t        bad;
-  logic    [11:0] unmapped   [4] = '{12'h02C, 12'h094, 12'h150, 12'hFFC};
+  logic    [11:0] unmapped   [4] = '{12'h02C, 12'h094, 12'h158, 12'hFFC};
 
   u_axi.read_ok(REG_ID, value);
   if (value != ID_VALUE) fail($sformatf("ID reads 0x%08h", value));
