@@ -112,6 +112,10 @@ package tmq_sb_pkg;
     position_event_t position_events[INSTRUMENTS][$];
     longint last_fill[INSTRUMENTS];
 
+    // Rounding of the last matched quote, for coverage: 1 when tick rounding moved the price
+    // into another band, 2 when it landed on a band edge, 0 otherwise
+    int last_rounding;
+
     // Sides and the kill
     side_state_t sides[INSTRUMENTS][2];
     kill_span_t kill_spans[$];
@@ -159,6 +163,7 @@ package tmq_sb_pkg;
       end
       kill_spans.delete();
       kill_on = 1'b0;
+      last_rounding = 0;
     endfunction
 
     // Reporting helpers
@@ -511,6 +516,7 @@ package tmq_sb_pkg;
           if (wanted.enable && wanted.price == request.price && wanted.size == request.quantity)
           begin
             matched = 1'b1;
+            last_rounding = rounding(update.book, record, quote, request.side, request.price);
             check_book_rules(request, update, record, cycle);
             if (valid < update.cycle + FIRST_BEAT) begin
               fail(cycle, $sformatf("%s: valid %0d cycles after its update", tag,
@@ -536,6 +542,24 @@ package tmq_sb_pkg;
         count_matched++;
       end
       sides[instrument][request.side].last_quote = cycle;
+    endfunction
+
+    // Compare the band of the clamped price with that of the rounded one
+    function int rounding(book_t levels, record_t record, quote_t quote, side_e side,
+                          logic [PRICE_W-1:0] price);
+      wide_t clamped;
+      if (side == SIDE_BID) begin
+        clamped = wide_min(unsigned_value(64'(quote.bid_raw)),
+                           unsigned_value(64'(levels.ask[0].price)) - 1);
+      end else begin
+        clamped = wide_max(unsigned_value(64'(quote.ask_raw)), unsigned_value(64'(quote.bid_raw)) + 1);
+        clamped = wide_max(clamped, unsigned_value(64'(levels.bid[0].price)) + 1);
+      end
+      if (model_band(record, clamped) != model_band(record, unsigned_value(64'(price)))) return 1;
+      for (int e = 0; e + 1 < int'(record.band_count); e++) begin
+        if (record.band_edge[e] == price) return 2;
+      end
+      return 0;
     endfunction
 
     // Post-only against the producing book and the tick grid of the price's band
@@ -856,6 +880,12 @@ package tmq_sb_pkg;
       return result;
     endfunction
 
+    // Kill written and not yet seen drained
+    function logic kill_in_effect();
+      if (kill_on) return 1'b1;
+      return kill_spans.size() > 0 && kill_spans[$].drained == FOREVER;
+    endfunction
+
     // Live set of the model, for tests
     function logic side_live(int unsigned instrument, side_e side);
       return sides[instrument][side].live;
@@ -888,6 +918,17 @@ package tmq_sb_pkg;
         18: return count_fills;
         default: return -1;
       endcase
+    endfunction
+
+    // CONTROL bit 0 written: every counter restarts from zero
+    function void clear_counters();
+      count_books = 0;
+      count_gap = 0;
+      count_rejected = 0;
+      count_bad_ack = 0;
+      count_requests = 0;
+      count_acks = 0;
+      count_fills = 0;
     endfunction
 
     function int report();

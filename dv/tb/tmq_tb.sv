@@ -312,11 +312,166 @@ module tmq_tb;
     if (watch_book_ready && rst_ni && !book_ready) fail("book ready low after initialization");
   end
 
+  // Cover points at the ports. Each covergroup is named cg_tmq_*, and its bins appear in the
+  // coverage data as cg_tmq_<group>.cp_<point>.<bin>.
+  int          book_shape;
+  int          commit_offset;
+  bit          fill_flips;
+  bit          fill_meets_replace;
+  logic [ 1:0] kill_port;
+  req_kind_e   request_kind;
+  bit          side_live;
+  int          ack_status;
+  int          ack_request;
+  int          unacked_now;
+  longint      commit_clock = -1000;
+  bit          commit_flipped[int unsigned];
+
+  covergroup cg_tmq_book_shape;
+    cp_shape: coverpoint book_shape {
+      bins two_sided = {0}; bins bid_only = {1}; bins ask_only = {2}; bins locked = {3};
+      bins crossed = {4}; bins empty = {5};
+    }
+  endgroup
+
+  covergroup cg_tmq_band_rounding;
+    cp_rounding: coverpoint sb.last_rounding {
+      bins same_band = {0}; bins into_next_band = {1}; bins onto_edge = {2};
+    }
+  endgroup
+
+  covergroup cg_tmq_commit_update;
+    cp_offset: coverpoint commit_offset {
+      bins earlier = {[-3 : -1]}; bins same_cycle = {0}; bins next_cycle = {1};
+      bins later = {[2 : 12]};
+    }
+  endgroup
+
+  covergroup cg_tmq_fill_flip;
+    cp_flip: coverpoint fill_flips {bins keeps_sign = {0}; bins flips_sign = {1};}
+    cp_replace: coverpoint fill_meets_replace {bins no_replace = {0}; bins replace_in_flight = {1};}
+    cx_flip_replace: cross cp_flip, cp_replace;
+  endgroup
+
+  covergroup cg_tmq_kill_port;
+    cp_port: coverpoint kill_port {
+      bins idle = {2'b00, 2'b01}; bins stalled = {2'b10}; bins taken = {2'b11};
+    }
+  endgroup
+
+  covergroup cg_tmq_side_state;
+    cp_kind: coverpoint request_kind {bins new_quote = {REQ_NEW}; bins replace = {REQ_REPLACE};
+                                      bins cancel = {REQ_CANCEL};}
+    cp_live: coverpoint side_live {bins not_live = {0}; bins live = {1};}
+    cp_unacked: coverpoint unacked_now {
+      bins one = {1}; bins up_to_slots = {[2 : 64]}; bins past_slots = {[65 : 2048]};
+    }
+    cx_kind_live: cross cp_kind, cp_live;
+  endgroup
+
+  covergroup cg_tmq_ack;
+    cp_status: coverpoint ack_status {
+      bins accepted = {0}; bins unknown = {1}; bins other = {[2 : 3]}; bins bad = {4};
+    }
+    cp_request: coverpoint ack_request {
+      bins new_quote = {REQ_NEW}; bins replace = {REQ_REPLACE}; bins cancel = {REQ_CANCEL};
+      bins none = {REQ_NONE};
+    }
+    cx_status_request: cross cp_status, cp_request;
+  endgroup
+
+  cg_tmq_book_shape    cover_book_shape = new();
+  cg_tmq_band_rounding cover_band_rounding = new();
+  cg_tmq_commit_update cover_commit_update = new();
+  cg_tmq_fill_flip     cover_fill_flip = new();
+  cg_tmq_kill_port     cover_kill_port = new();
+  cg_tmq_side_state    cover_side_state = new();
+  cg_tmq_ack           cover_ack = new();
+
+  // Classify a book handshake, and time it against the last commit that flipped its instrument
+  function automatic void sample_book(book_t book);
+    bit bid;
+    bit ask;
+    bid = book.bid[0].quantity != 0;
+    ask = book.ask[0].quantity != 0;
+    if (bid && ask) begin
+      if (book.bid[0].price == book.ask[0].price) book_shape = 3;
+      else if (book.bid[0].price > book.ask[0].price) book_shape = 4;
+      else book_shape = 0;
+    end else begin
+      book_shape = bid ? 1 : ask ? 2 : 5;
+    end
+    cover_book_shape.sample();
+    if (clock_count - commit_clock >= 1 && clock_count - commit_clock <= 12 &&
+        commit_flipped.exists(int'(book.instrument))) begin
+      commit_offset = int'(clock_count - commit_clock);
+      cover_commit_update.sample();
+    end
+  endfunction
+
+  // Time a commit against the book handshakes of its instruments up to 3 cycles before it
+  function automatic void sample_commit();
+    commit_clock = clock_count;
+    commit_flipped.delete();
+    foreach (staged_record[i]) commit_flipped[i] = 1'b1;
+    for (int n = book_log.size() - 1; n >= 0 && book_log[n].cycle >= clock_count - 3; n--) begin
+      if (commit_flipped.exists(int'(book_log[n].book.instrument))) begin
+        commit_offset = int'(book_log[n].cycle - clock_count);
+        cover_commit_update.sample();
+      end
+    end
+  endfunction
+
+  // A fill that flips the position's sign, against a replace in flight on the instrument
+  function automatic void sample_fill(fill_t fill);
+    logic signed [31:0] previous;
+    logic signed [31:0] next;
+    previous = tb_position[fill.instrument];
+    next = add_position(previous, fill.quantity);
+    fill_flips = (previous > 0 && next < 0) || (previous < 0 && next > 0);
+    fill_meets_replace = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      if (sb.sides[fill.instrument][s].in_flight &&
+          sb.sides[fill.instrument][s].request.kind == REQ_REPLACE)
+        fill_meets_replace = 1'b1;
+    end
+    cover_fill_flip.sample();
+  endfunction
+
+  function automatic void sample_request(req_t req, bit live);
+    request_kind = req.kind;
+    side_live = live;
+    unacked_now = int'(u_oe.unacked);
+    cover_side_state.sample();
+    if (req.kind != REQ_CANCEL) cover_band_rounding.sample();
+  endfunction
+
+  function automatic void sample_ack(ack_t ack);
+    if (ack.slot != {ack.instrument, ack.side} || !sb.sides[ack.instrument][ack.side].in_flight)
+    begin
+      ack_status  = 4;
+      ack_request = int'(REQ_NONE);
+    end else begin
+      ack_status  = int'(ack.status);
+      ack_request = int'(sb.sides[ack.instrument][ack.side].request.kind);
+    end
+    cover_ack.sample();
+  endfunction
+
+  // Request port in every cycle of a kill
+  always @(posedge clk) begin
+    if (rst_ni && sb != null && sb.kill_in_effect()) begin
+      kill_port = {req_valid, req_ready};
+      cover_kill_port.sample();
+    end
+  end
+
   // Feed every handshake to the scoreboard
   always @(posedge clk) begin
     if (rst_ni && sb != null) begin
       if (book_valid && book_ready) begin
         book_log_t entry;
+        sample_book(book_data);
         entry.book  = book_data;
         entry.cycle = clock_count;
         book_log.push_back(entry);
@@ -326,6 +481,7 @@ module tmq_tb;
         sb.book(book_data, cycle);
       end
       if (fill_valid && fill_ready) begin
+        sample_fill(fill_data);
         fill_count++;
         tb_position[fill_data.instrument] =
             add_position(tb_position[fill_data.instrument], fill_data.quantity);
@@ -338,10 +494,13 @@ module tmq_tb;
       if (req_valid && req_ready) begin
         request_count++;
         request_waiting = 1'b0;
+        side_live = sb.sides[req_data.instrument][req_data.side].live;
         sb.request(req_data, request_valid_cycle, cycle);
+        sample_request(req_data, side_live);
       end
       if (ack_valid && ack_ready) begin
         ack_count++;
+        sample_ack(ack_data);
         sb.ack(ack_data, cycle);
       end
 
@@ -358,6 +517,8 @@ module tmq_tb;
         if (awaddr == REG_KILL) begin
           sb.kill(wdata[0], cycle);
         end
+        if (awaddr == REG_COMMIT) sample_commit();
+        if (awaddr == REG_CONTROL && wdata[0]) sb.clear_counters();
       end
       if (bvalid && bready && write_open) begin
         write_open = 1'b0;
@@ -720,6 +881,21 @@ module tmq_tb;
            value - counter_base[index],
            expected
            ));
+    end
+  endtask
+
+  // Stale outcomes of book updates: out_stale less the replays dropped by the sequence check
+  task automatic check_stale_delta(input int expected);
+    logic [31:0] stale;
+    logic [31:0] dropped;
+    step(50);
+    read_counter(CNT_STALE, stale);
+    read_counter(CNT_REPLAY_DROPPED, dropped);
+    stale = stale - counter_base[CNT_STALE];
+    dropped = dropped - counter_base[CNT_REPLAY_DROPPED];
+    if (stale - dropped != 32'(expected)) begin
+      fail($sformatf("out_stale moved by %0d with %0d replays dropped, expected %0d stale updates",
+                     stale, dropped, expected));
     end
   endtask
 

@@ -45,7 +45,7 @@ task automatic test_seq_first_zero();
   settle(40);
 
   check_counter_delta(CNT_ACCEPTED, 3);
-  check_counter_delta(CNT_STALE, 1);
+  check_stale_delta(1);
   check_counter_delta(CNT_GAP, 0);
   check_counter_delta(CNT_QUOTED, 2);
   sb.final_check(cycle);
@@ -91,7 +91,7 @@ task automatic test_seq_wrap();
   settle(40);
 
   check_counter_delta(CNT_ACCEPTED, 9);
-  check_counter_delta(CNT_STALE, 2);
+  check_stale_delta(2);
   check_counter_delta(CNT_GAP, 1);
   sb.final_check(cycle);
 endtask
@@ -128,7 +128,7 @@ task automatic test_seq_stale_gap();
   settle(40);
 
   check_counter_delta(CNT_ACCEPTED, 6);
-  check_counter_delta(CNT_STALE, 2);
+  check_stale_delta(2);
   check_counter_delta(CNT_GAP, 2);
   sb.final_check(cycle);
 endtask
@@ -171,7 +171,7 @@ task automatic test_back_to_back_one_instrument();
   settle();
   check_resting(9, final_book, rec, 0, "after the burst");
   check_counter_delta(CNT_ACCEPTED, 65);
-  check_counter_delta(CNT_STALE, stale_count);
+  check_stale_delta(stale_count);
   check_outcome_sum();
   sb.final_check(cycle);
 endtask

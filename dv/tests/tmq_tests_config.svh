@@ -59,10 +59,12 @@ task automatic test_commit_update_offsets();
     governing = (offset >= 1) ? new_record : old_record;
     note($sformatf("update %0d cycles after the commit", offset));
 
-    u_sink.wait_count(mark + 2, 80, timed_out);
+    // Take the update's own requests. A replay of its book can send them instead when the
+    // commit's replay of the previous book was in flight first, with the same record.
+    wait_update_requests(mark, 7, book.seq_num, 200, timed_out);
     if (timed_out) fail($sformatf("offset %0d: update sent fewer than two requests", offset));
     for (int s = 0; s < 2; s++) begin
-      if (!find_request(mark, 7, side_e'(s), entry)) continue;
+      if (!find_update_request(mark, 7, side_e'(s), book.seq_num, entry)) continue;
       model_side(book, governing, 0, side_e'(s), enable, price, quantity);
       expect_request(entry, REQ_REPLACE, side_e'(s), 7, price, quantity, $sformatf(
                      "offset %0d", offset));
@@ -93,6 +95,34 @@ task automatic test_commit_update_offsets();
     fail("offsets 0, 1 and 8 were not all covered");
   end
   sb.final_check(cycle);
+endtask
+
+// First request from a mark for one side that carries an update's sequence number
+function automatic bit find_update_request(int mark, int unsigned instrument, side_e side,
+                                           logic [31:0] seq_value, output req_log_t entry);
+  for (int n = mark; n < u_sink.log.size(); n++) begin
+    if (u_sink.log[n].req.instrument == INSTR_W'(instrument) && u_sink.log[n].req.side == side &&
+        u_sink.log[n].req.seq_num == seq_value[REQ_SEQ_W-1:0]) begin
+      entry = u_sink.log[n];
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// Wait for both sides' requests carrying an update's sequence number
+task automatic wait_update_requests(input int mark, input int unsigned instrument,
+                                    input logic [31:0] seq_value, input int unsigned limit,
+                                    output bit timed_out);
+  req_log_t entry;
+  int unsigned waited;
+  waited = 0;
+  while (!(find_update_request(mark, instrument, SIDE_BID, seq_value, entry) &&
+           find_update_request(mark, instrument, SIDE_ASK, seq_value, entry)) && waited < limit) begin
+    step();
+    waited++;
+  end
+  timed_out = (waited >= limit);
 endtask
 
 // Stage and commit records while the book stream runs at one update per cycle
