@@ -18,6 +18,7 @@ package tmq_sb_pkg;
   localparam longint RESOLVE = longint'(STAGE_RESOLVE);
   localparam longint FIRST_BEAT = longint'(STAGE_SEND) + 1;
   localparam longint FILL_WINDOW = 19;
+  localparam longint REPLAY_GAP = 4;
   localparam longint KILL_LIMIT = 4;
   localparam longint LOAD_DELAY = 1;
   localparam longint NEVER = -64'sd1 <<< 40;
@@ -312,8 +313,9 @@ package tmq_sb_pkg;
     // An update enters at its handshake, and a replay of its book may enter later until the
     // next update of the instrument. A replay is not seen at the ports, so its entry cycle is
     // unknown: every entry up to 21 cycles before the request is a candidate, with the record
-    // of the request's generation and any position the instrument held in that window. This
-    // is looser than the engine, which replays once per trigger.
+    // of the request's generation and any position the instrument held in that window. A replay
+    // that enters 1 to 3 cycles after its update is dropped, so those entries are left out.
+    // This is looser than the engine, which replays once per trigger.
     function void candidates(int instrument, int index, logic [GEN_W-1:0] generation,
                              longint valid, ref candidate_t result[$]);
       longint first;
@@ -327,8 +329,13 @@ package tmq_sb_pkg;
         last = history[instrument][index+1].cycle - 1;
       if (last < first) return;
       window_points(instrument, first, last, points);
+      if (first + REPLAY_GAP <= last) begin
+        points.push_back(first + REPLAY_GAP);
+        points.sort();
+      end
       foreach (points[k]) begin
         if (k > 0 && points[k] == points[k-1]) continue;
+        if (points[k] > first && points[k] < first + REPLAY_GAP) continue;
         entry.entry = points[k];
         entry.generation = generation_at(points[k]);
         if (GEN_W'(entry.generation) != generation) continue;
