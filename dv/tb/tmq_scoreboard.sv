@@ -119,6 +119,7 @@ package tmq_sb_pkg;
 
     // Sides and the kill
     side_state_t sides[INSTRUMENTS][2];
+    int in_flight_now;
     kill_span_t kill_spans[$];
     logic kill_on;
 
@@ -165,6 +166,7 @@ package tmq_sb_pkg;
       kill_spans.delete();
       kill_on = 1'b0;
       last_rounding = 0;
+      in_flight_now = 0;
     endfunction
 
     // Reporting helpers
@@ -667,6 +669,7 @@ package tmq_sb_pkg;
       if (request_beat.kind == REQ_CANCEL) check_cancel(request_beat, valid, cycle);
       else if (request_beat.kind != REQ_NONE) check_new_or_replace(request_beat, valid, cycle);
 
+      if (!sides[instrument][side].in_flight) in_flight_now++;
       sides[instrument][side].in_flight = 1'b1;
       sides[instrument][side].request = request_beat;
       sides[instrument][side].request_valid = valid;
@@ -715,6 +718,7 @@ package tmq_sb_pkg;
       if (ack_beat.status != ACK_ACCEPTED) count_rejected++;
       sides[instrument][side].in_flight = 1'b0;
       sides[instrument][side].last_ack = cycle;
+      in_flight_now--;
     endfunction
 
     // Kill
@@ -902,14 +906,6 @@ package tmq_sb_pkg;
       int count;
       count = 0;
       for (int i = 0; i < INSTRUMENTS; i++) count += int'(sides[i][0].live) + int'(sides[i][1].live);
-      return count;
-    endfunction
-
-    function int in_flight_count();
-      int count;
-      count = 0;
-      for (int i = 0; i < INSTRUMENTS; i++)
-        count += int'(sides[i][0].in_flight) + int'(sides[i][1].in_flight);
       return count;
     endfunction
 

@@ -320,7 +320,8 @@ module tmq_tb;
   bit          fill_meets_replace;
   logic [ 1:0] kill_port;
   req_kind_e   request_kind;
-  bit          side_live;
+  bit          other_in_flight;
+  bit          ack_bad;
   int          ack_status;
   int          ack_request;
   int          unacked_now;
@@ -362,22 +363,23 @@ module tmq_tb;
   covergroup cg_tmq_side_state;
     cp_kind: coverpoint request_kind {bins new_quote = {REQ_NEW}; bins replace = {REQ_REPLACE};
                                       bins cancel = {REQ_CANCEL};}
-    cp_live: coverpoint side_live {bins not_live = {0}; bins live = {1};}
+    cp_other_side: coverpoint other_in_flight {bins idle = {0}; bins in_flight = {1};}
     cp_unacked: coverpoint unacked_now {
       bins one = {1}; bins up_to_slots = {[2 : 64]}; bins past_slots = {[65 : 2048]};
     }
-    cx_kind_live: cross cp_kind, cp_live;
+    cx_kind_other: cross cp_kind, cp_other_side;
   endgroup
 
   covergroup cg_tmq_ack;
-    cp_status: coverpoint ack_status {
-      bins accepted = {0}; bins unknown = {1}; bins other = {[2 : 3]}; bins bad = {4};
-    }
+    cp_status: coverpoint ack_status {bins accepted = {0}; bins unknown = {1}; bins other = {[2 : 3]};}
     cp_request: coverpoint ack_request {
       bins new_quote = {REQ_NEW}; bins replace = {REQ_REPLACE}; bins cancel = {REQ_CANCEL};
-      bins none = {REQ_NONE};
     }
     cx_status_request: cross cp_status, cp_request;
+  endgroup
+
+  covergroup cg_tmq_ack_check;
+    cp_check: coverpoint ack_bad {bins valid = {0}; bins bad = {1};}
   endgroup
 
   cg_tmq_book_shape    cover_book_shape = new();
@@ -387,6 +389,7 @@ module tmq_tb;
   cg_tmq_kill_port     cover_kill_port = new();
   cg_tmq_side_state    cover_side_state = new();
   cg_tmq_ack           cover_ack = new();
+  cg_tmq_ack_check     cover_ack_check = new();
 
   // Classify a book handshake, and time it against the last commit that flipped its instrument
   function automatic void sample_book(book_t book);
@@ -438,23 +441,21 @@ module tmq_tb;
     cover_fill_flip.sample();
   endfunction
 
-  function automatic void sample_request(req_t req, bit live);
+  // Request kind against the other side of its instrument, and acks against their requests
+  function automatic void sample_request(req_t req);
     request_kind = req.kind;
-    side_live = live;
-    unacked_now = int'(u_oe.unacked);
+    other_in_flight = sb.sides[req.instrument][!req.side].in_flight;
+    unacked_now = sb.in_flight_now + 1;
     cover_side_state.sample();
-    if (req.kind != REQ_CANCEL) cover_band_rounding.sample();
   endfunction
 
   function automatic void sample_ack(ack_t ack);
-    if (ack.slot != {ack.instrument, ack.side} || !sb.sides[ack.instrument][ack.side].in_flight)
-    begin
-      ack_status  = 4;
-      ack_request = int'(REQ_NONE);
-    end else begin
-      ack_status  = int'(ack.status);
-      ack_request = int'(sb.sides[ack.instrument][ack.side].request.kind);
-    end
+    ack_bad = ack.slot != {ack.instrument, ack.side} ||
+        !sb.sides[ack.instrument][ack.side].in_flight;
+    cover_ack_check.sample();
+    if (ack_bad) return;
+    ack_status  = int'(ack.status);
+    ack_request = int'(sb.sides[ack.instrument][ack.side].request.kind);
     cover_ack.sample();
   endfunction
 
@@ -494,9 +495,9 @@ module tmq_tb;
       if (req_valid && req_ready) begin
         request_count++;
         request_waiting = 1'b0;
-        side_live = sb.sides[req_data.instrument][req_data.side].live;
+        sample_request(req_data);
         sb.request(req_data, request_valid_cycle, cycle);
-        sample_request(req_data, side_live);
+        if (req_data.kind != REQ_CANCEL) cover_band_rounding.sample();
       end
       if (ack_valid && ack_ready) begin
         ack_count++;
