@@ -649,8 +649,12 @@ module tmq_tb;
       u_book.drain();
       u_fill.drain();
       u_sink.wait_quiet(quiet, 200000);
-      u_oe.drain();
-      u_sink.wait_quiet(quiet, 200000);
+
+      // Acks can start replays and their requests, so repeat until no ack is left to send
+      do begin
+        u_oe.drain();
+        u_sink.wait_quiet(quiet, 200000);
+      end while (u_oe.ack_queue.size() > 0 || u_oe.ack_valid_o);
       settles_done++;
     end
   end
