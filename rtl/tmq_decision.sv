@@ -240,7 +240,8 @@ module tmq_decision
   assign kill_active     = kill_q || draining_q;
   assign kill_draining_o = kill_active;
 
-  // Compare sides of the steps to come with the update they meet, one cycle ahead
+  // Compare sides of the steps to come with the update they meet, one cycle ahead. The starved
+  // mark is read a cycle early too, less the clear of an entry seen in that cycle.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ack_hit_q           <= '0;
@@ -253,8 +254,10 @@ module tmq_decision
         fill_hit_q[side] <= fill_evt_i.valid && fill_evt_i.instrument == s19_q.ctx.instrument
                          && fill_evt_i.side == side_e'(side);
       end
-      ack_starved_q       <= starved[AW'(ack_first_q.index[SIDE_INDEX_W-1:1])];
-      candidate_starved_q <= starved[AW'(pick_index[SIDE_INDEX_W-1:1])];
+      ack_starved_q <= starved[AW'(ack_first_q.index[SIDE_INDEX_W-1:1])]
+          && !(entry_i.valid && entry_i.instrument == ack_first_q.index[SIDE_INDEX_W-1:1]);
+      candidate_starved_q <= starved[AW'(pick_index[SIDE_INDEX_W-1:1])]
+          && !(entry_i.valid && entry_i.instrument == pick_index[SIDE_INDEX_W-1:1]);
     end
   end
 
