@@ -67,7 +67,7 @@ module tmq_decision
   localparam int unsigned EARLY_DELAY = STAGE_CONSTRAINED - STAGE_BANK;
   localparam int unsigned THRESHOLD_DELAY = EARLY_DELAY;
 
-  // Peek and read ports of the side state
+  // Peek ports of the side state
   localparam int unsigned PEEK_BID = 0;
   localparam int unsigned PEEK_ASK = 1;
   localparam int unsigned PEEK_ACK = 2;

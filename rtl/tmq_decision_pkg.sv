@@ -90,8 +90,8 @@ package tmq_decision_pkg;
     ack_status_e             status;
   } ack_step_t;
 
-  // Pull a side for the limits, the kill or starvation: a cancel after ack when in flight,
-  // else an owed cancel when live
+  // Pull a side with a forced cancel, after its ack when it is in flight, else owed when it
+  // is live
   function automatic side_state_t pull_side(input side_state_t state);
     side_state_t result;
     result = state;

@@ -129,7 +129,7 @@ module tmq_decision_quotes
     end
   end
 
-  // Check that the resolution writes each side at most once and inside the array
+  // Check that the resolution writes inside the array, and not during the sweep
   assert property (@(posedge clk) disable iff (!rst_ni)
     write_i.valid != '0 |-> 32'(write_i.instrument) < CFG.instruments)
   else $error("tmq_decision_quotes: quote written outside the instruments");

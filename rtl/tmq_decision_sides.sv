@@ -53,7 +53,7 @@ module tmq_decision_sides
   logic                     any_busy_q;
 
   // Apply every step of this cycle to one side. The writers come in step order, so a later
-  // one replaces an earlier one; each writer already includes the pull of its own side.
+  // one replaces an earlier one. Each writer already includes the pull of its own side.
   function automatic side_state_t next_state(
       input side_state_t state, input logic [SIDE_INDEX_W-1:0] index,
       input side_write_t [WRITERS-1:0] write, input side_mark_t pull_mark,
