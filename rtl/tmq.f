@@ -23,7 +23,6 @@ rtl/tmq_decision_resolve.sv
 rtl/tmq_decision_scanner.sv
 rtl/tmq_decision_replay.sv
 rtl/tmq_decision_tokens.sv
-rtl/tmq_decision_replay.sv
 rtl/tmq_decision.sv
 rtl/tmq_config_divider.sv
 rtl/tmq_config_derive.sv
