@@ -147,8 +147,12 @@ formal:
 	  (cd $$(dirname $$job) && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby $(FORMAL_TASKS)) || exit 1; \
 	done
 
+# MUTANT_IDS picks rows of the table, for example MUTANT_IDS="31 32"
+MUTANT_JOBS ?= $(shell nproc)
+MUTANT_IDS ?=
+
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(shell nproc)
+	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) $(MUTANT_IDS)
 
 clean:
 	rm -rf $(BUILD)

@@ -23,8 +23,11 @@ HEADER = [
     "# Deliberate test bugs: one-line faults for mutation testing. Each one is planted only in a",
     "# copy of the RTL under build/mutants and is never applied to rtl/. Rows are added",
     "# by 'scripts/mutants.py draw'; a row is removed only when its line is gone or it",
-    "# does not build. A note that begins 'Equivalent.' records an equivalence proof; any",
-    "# other note is a waiver with its reason, two at most.",
+    "# does not build. A row follows its line when the line moves: if the old text no longer",
+    "# stands at the recorded line but stands exactly once elsewhere in its file, the line number",
+    "# is updated ('scripts/mutants.py relocate'). A removed row stays in the table with a note",
+    "# that begins 'Removed.' and is never run. A note that begins 'Equivalent.' records an",
+    "# equivalence proof; any other note is a waiver with its reason, two at most.",
 ]
 
 # Faults in the order they are tried, each with its class hint
@@ -60,6 +63,33 @@ SKIP_START = re.compile(
 )
 RESET_BRANCH = re.compile(r"if\s*\(\s*!\s*rst_n\w*\s*\)")
 ASSERTION = re.compile(r"assert|assume|cover|property|\$|##|\|->|\|=>|disable iff")
+
+
+def removed(row: dict) -> bool:
+    return row["waiver"].startswith("Removed.")
+
+
+def relocate(rows: list[dict]) -> list[str]:
+    """Move each live row to its line, or remove it when the line is gone or ambiguous."""
+    messages = []
+    for row in rows:
+        if removed(row):
+            continue
+        path = ROOT / row["file"]
+        lines = path.read_text(encoding="utf-8").splitlines() if path.exists() else []
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+            continue
+        hits = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(hits) == 1:
+            messages.append(f"relocate: {row['id']} {row['file']}:{number} moved to line {hits[0]}")
+            row["line"] = str(hits[0])
+            continue
+        reason = "its file is gone" if not path.exists() else (
+            "its text is gone" if not hits else f"its text stands {len(hits)} times")
+        messages.append(f"relocate: {row['id']} {row['file']}:{number} removed, {reason}")
+        row["waiver"] = f"Removed. The line is gone: {reason}."
+    return messages
 
 
 def unit_of(path: Path) -> str | None:
@@ -179,23 +209,26 @@ def write_table(rows: list[dict]) -> None:
 
 def draw(args: argparse.Namespace) -> int:
     rows = read_table()
-    taken = {(row["file"], int(row["line"])) for row in rows}
+    for message in relocate(rows):
+        print(message)
+    live = [row for row in rows if not removed(row)]
+    taken = {(row["file"], int(row["line"])) for row in live}
     tests = dict(item.split("=", 1) for item in args.test)
     tests.setdefault("recip", UNIT_TEST)
+    units = [args.unit] if args.unit else UNITS
 
-    # Gather every line of the units and shuffle them once
+    # Gather every line of the chosen units and shuffle them once
+    files = [
+        path for path in sorted((ROOT / "rtl").glob("tmq_*.sv")) if unit_of(path) in units
+    ]
     spans = {}
-    for path in sorted((ROOT / "rtl").glob("tmq_*.sv")):
-        if unit_of(path):
-            relative = path.relative_to(ROOT).as_posix()
-            for number, span in candidates(path).items():
-                spans[(relative, number)] = span
     lines = []
-    for path in sorted((ROOT / "rtl").glob("tmq_*.sv")):
-        if unit_of(path):
-            count = len(path.read_text(encoding="utf-8").splitlines())
-            relative = path.relative_to(ROOT).as_posix()
-            lines += [f"{relative}:{number}" for number in range(1, count + 1)]
+    for path in files:
+        relative = path.relative_to(ROOT).as_posix()
+        for number, span in candidates(path).items():
+            spans[(relative, number)] = span
+        count = len(path.read_text(encoding="utf-8").splitlines())
+        lines += [f"{relative}:{number}" for number in range(1, count + 1)]
     source = Path(args.build) / "mutants" / "random-source"
     source.parent.mkdir(parents=True, exist_ok=True)
     source.write_bytes(random.Random(args.seed).randbytes(1 << 20))
@@ -206,15 +239,17 @@ def draw(args: argparse.Namespace) -> int:
         text=True,
         check=True,
     ).stdout.split()
-    print(f"draw: {len(lines)} lines shuffled, {len(spans)} can take a fault")
+    print(f"draw: {' '.join(units)}: {len(lines)} lines shuffled, {len(spans)} can take a fault")
 
-    # Keep lines with a fault until each class has its half
+    # Keep lines with a fault until each class has its half of the live rows
     chooser = random.Random(args.seed)
-    want = {"control": args.count // 2, "data": args.count - args.count // 2}
-    have = {kind: sum(row["class"] == kind for row in rows) for kind in want}
+    want = {"control": args.total // 2, "data": args.total - args.total // 2}
+    have = {kind: sum(row["class"] == kind for row in live) for kind in want}
+    limit = args.count if args.count is not None else args.total - len(live)
+    added = 0
     next_id = max((int(row["id"]) for row in rows), default=0) + 1
     for entry in shuffled:
-        if all(have[kind] >= want[kind] for kind in want):
+        if added >= limit or all(have[kind] >= want[kind] for kind in want):
             break
         file, number = entry.rsplit(":", 1)
         key = (file, int(number))
@@ -247,9 +282,25 @@ def draw(args: argparse.Namespace) -> int:
         print(f"draw: {next_id} {unit} {kind} {file}:{number}: '{old.strip()}' -> '{new.strip()}'")
         taken.add(key)
         have[kind] += 1
+        added += 1
         next_id += 1
+    if added < limit:
+        print(f"draw: only {added} of {limit} rows found a line within the class halves")
     write_table(rows)
-    print(f"draw: {len(rows)} rows in {TABLE.relative_to(ROOT)}")
+    live = sum(not removed(row) for row in rows)
+    print(f"draw: {live} live rows ({have['control']} control, {have['data']} data) "
+          f"of {len(rows)} in {TABLE.relative_to(ROOT)}")
+    return 0
+
+
+def relocate_command(_args: argparse.Namespace) -> int:
+    rows = read_table()
+    messages = relocate(rows)
+    for message in messages:
+        print(message)
+    write_table(rows)
+    live = sum(not removed(row) for row in rows)
+    print(f"relocate: {len(messages)} rows changed, {live} live rows of {len(rows)}")
     return 0
 
 
@@ -257,8 +308,8 @@ def run_test(test: str, copy: Path, handle) -> str:
     """Run one test in a copy of the tree and say whether it passed."""
     if not test:
         return "no test"
-    if test == UNIT_TEST:
-        command = "make --no-print-directory unit"
+    if test.endswith("_tb"):
+        command = f"make --no-print-directory unit UNIT_TOPS={test}"
     elif "TMQ_SIM" not in os.environ:
         return "no simulator (TMQ_SIM unset, run through make)"
     else:
@@ -329,6 +380,9 @@ def run_one(row: dict, build: Path) -> str:
 
 def run(args: argparse.Namespace) -> int:
     rows = read_table()
+    for message in relocate(rows):
+        print(message)
+    rows = [row for row in rows if not removed(row)]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
@@ -384,14 +438,18 @@ def main() -> int:
     parser.add_argument("--build", default=str(ROOT / "build"))
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw", help="add rows to the table")
-    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--total", type=int, default=30, help="live rows the table holds")
+    draw_parser.add_argument("--count", type=int, help="rows to add (default: up to the total)")
+    draw_parser.add_argument("--unit", choices=UNITS, help="draw only from this unit's lines")
     draw_parser.add_argument("--seed", type=int, default=575)
     draw_parser.add_argument("--test", action="append", default=[], metavar="UNIT=TEST")
+    commands.add_parser("relocate", help="follow moved lines and remove rows whose line is gone")
     run_parser = commands.add_parser("run", help="run mutants against their tests")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    handlers = {"draw": draw, "relocate": relocate_command, "run": run}
+    return handlers[args.command](args)
 
 
 if __name__ == "__main__":
