@@ -433,6 +433,49 @@ def run(args: argparse.Namespace) -> int:
     return 0 if failed == 0 else 1
 
 
+def netlist(copy: Path, module: str, log) -> str:
+    """Write the optimized netlist of one module of a tree, macros as black boxes."""
+    sources = [line.strip() for line in (copy / "rtl" / "tmq.f").read_text().splitlines()
+               if line.strip() and not line.startswith("//")]
+    macros = [line.strip() for line in (copy / "rtl" / "macros.f").read_text().splitlines()
+              if line.strip() and not line.startswith("//")]
+    boxes = " ".join(f"--blackboxed-module {Path(macro).stem}" for macro in macros)
+    script = (
+        f"read_slang -D SYNTHESIS --ignore-assertions {boxes} --top {module} "
+        f"{' '.join(sources + macros)}; prep -top {module}; opt -full; opt_clean -purge; "
+        f"rename -enumerate; write_verilog -noattr netlist.v"
+    )
+    subprocess.run(["yosys", "-q", "-p", script], cwd=copy, stdout=log,
+                   stderr=subprocess.STDOUT, check=True)
+    return (copy / "netlist.v").read_text(encoding="utf-8")
+
+
+def same_netlist(args: argparse.Namespace) -> int:
+    """Show that a row's fault leaves the optimized netlist of its module unchanged."""
+    rows = read_table()
+    relocate(rows)
+    build = Path(args.build).resolve()
+    status = 0
+    for row in [row for row in rows if row["id"] in args.ids]:
+        module = Path(row["file"]).stem
+        original = build / "mutants" / f"netlist-{row['id']}-original"
+        changed = build / "mutants" / f"netlist-{row['id']}-changed"
+        copy_tree(original)
+        copy_tree(changed)
+        target = changed / row["file"]
+        lines = target.read_text(encoding="utf-8").splitlines(keepends=True)
+        number = int(row["line"])
+        indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+        lines[number - 1] = indent + row["new"] + "\n"
+        target.write_text("".join(lines), encoding="utf-8")
+        print(f"netlist: {row['id']} {module}: synthesizing both versions", flush=True)
+        with (changed / "netlist.log").open("w", encoding="utf-8") as log:
+            same = netlist(original, module, log) == netlist(changed, module, log)
+        print(f"netlist: {row['id']} {module}: {'identical' if same else 'different'}")
+        status |= not same
+    return status
+
+
 def main() -> int:
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=str(ROOT / "build"))
@@ -444,11 +487,13 @@ def main() -> int:
     draw_parser.add_argument("--seed", type=int, default=575)
     draw_parser.add_argument("--test", action="append", default=[], metavar="UNIT=TEST")
     commands.add_parser("relocate", help="follow moved lines and remove rows whose line is gone")
+    netlist_parser = commands.add_parser("netlist", help="compare a row's module netlists")
+    netlist_parser.add_argument("ids", nargs="+")
     run_parser = commands.add_parser("run", help="run mutants against their tests")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
-    handlers = {"draw": draw, "relocate": relocate_command, "run": run}
+    handlers = {"draw": draw, "relocate": relocate_command, "run": run, "netlist": same_netlist}
     return handlers[args.command](args)
 
 
