@@ -385,6 +385,11 @@ def run(args: argparse.Namespace) -> int:
     rows = [row for row in rows if not removed(row)]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
+    # Try other tests on the chosen rows without changing the table
+    if args.test:
+        rows = [dict(row, test=test, waiver="") for row in rows for test in args.test]
+        for row in rows:
+            row["id"] = f"{row['id']}-{row['test']}"
     if not rows:
         print("mutants: no rows to run")
         print("0 passed, 1 failed")
@@ -491,6 +496,8 @@ def main() -> int:
     netlist_parser.add_argument("ids", nargs="+")
     run_parser = commands.add_parser("run", help="run mutants against their tests")
     run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--test", action="append", default=[],
+                            help="run the rows against this test instead of their own")
     run_parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     handlers = {"draw": draw, "relocate": relocate_command, "run": run, "netlist": same_netlist}
