@@ -4,11 +4,15 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and the plan.
 Every fault below was shown with a concrete failing case, and the plan was changed before the RTL
 was written. A second reading of the plan against the requirements found six more cases, listed
-after the first table. Each case has a directed test in the top-level testbench (``make test``
-runs them all) that reproduces its failing case at the ports.
+after the first table. Cases B and C led to a revision of the plan: per-side in-flight tracking
+of all 2,048 sides in place of the 64-slot table, requotes by replaying the latest book of an
+instrument, the exposure-increasing side pulled on the fill path and a lazy kill. The revision was
+reviewed in the same way, and its cases are in the third table. Where the revision changed a fix
+of an earlier case, the row gives the fix as it stands now.
 
-Every test named below passes in ``make test``. The tests of cases B and C of the second review
-show the behaviour the specification states for these known limitations, not a fix.
+Each case has a directed test in the top-level testbench (``make test`` runs them all) that
+reproduces its failing case at the ports and judges the result by the specification. A test that
+fails on the present RTL is listed with its reason in ``dv/known_failures.txt``.
 
 First review
 ------------
@@ -27,64 +31,67 @@ First review
        pending quote, but the ack frees the slot one cycle before the store lands. The quote is
        lost, or lands in a slot that is then given to another instrument.
      - high
-     - Slots, flags and tokens change only at the resolution stage, where ack, fill, decision and
-       kill effects of one cycle are applied in a fixed order. The decision is evaluated against
-       the slot state after the ack of that cycle.
-     - ``ack_meets_pending_store``
+     - Per-side state, buckets and replay bits change only at the resolution stage, where the
+       ack, fill, limit pull, decision, scanner and kill effects of one cycle are applied in a
+       fixed order. A decision sees the acks handshaked two or more cycles before it. Against a
+       request still in flight it only sets requote after ack, which the ack turns into a replay.
+     - ``ack_meets_pending_store``, ``ack_window_same_side``
    * - 2
      - Hard limit 100, base size 50, position 60, live bid 40. A fill of +30 lands after an
        update's snapshot. The update sees the refresh flag and sends a replace of 40, so a full
        fill takes the position to 130.
      - high
      - One snapshot point per update. A fill handshaked after the snapshot and before the
-       decision blocks new and replace requests of that update, which leaves refresh set.
-     - ``fill_after_snapshot``
+       decision blocks new and replace requests of that update, which leaves refresh set. The
+       fill sets the replay bit, and the replay recomputes the quote at the new position.
+     - ``fill_after_snapshot``, ``ack_window_same_side``
    * - 3
      - Kill with a replace valid on a stalled request port. The kill stores a pending cancel,
        then the replace is acked, rejected or withdrawn and the cancel is dropped with the
        pending quotes. The quote stays live through the kill.
      - high
-     - A pending cancel goes out whenever the side is live after the ack, reject or withdrawal.
-       Kill, commit and fill rules drop pending quotes only, never cancels.
-     - ``kill_replace_on_port``
+     - The kill acts lazily. The ack path cancels a side that is live after its ack, a queued new
+       or replace is withdrawn and its live side gets a forced owed cancel, and the scanner
+       cancels every live side not in flight. No decision clears a forced cancel.
+     - ``kill_replace_on_port``, ``kill_many_live``
    * - 4
      - Every slot busy and an update pulls a live side. The cancel is throttled and a quiet
        instrument keeps its quote.
      - high
-     - A cancel that finds no slot or no beat sets the side's owed flag. A scanner issues owed
-       cancels as slots free.
+     - There are no slots. A cancel that the output budget cannot take sets the side's owed flag,
+       and the scanner issues owed cancels of sides not in flight.
      - ``cancel_owed_slots_full``
    * - 5
      - Bid live at 100, a replace to 101 in flight, and a second update also wants 101. It is
        stored as pending because it differs from the live 100, and the ack releases a replace of
        101 to 101. On a hot instrument this repeats every round trip and drains the buckets.
      - medium
-     - A desired quote is compared with the request in flight by the normal rules. When nothing
-       would be sent, no entry is stored and an older one is cleared.
+     - Nothing is stored for later. A desired quote is compared with the request in flight by the
+       normal rules, and when nothing would be sent, requote after ack is cleared.
      - ``pending_equal_to_in_flight``
    * - 6
      - Reduce-only at position +10 with a replace in flight and a pending ask of 10. A fill of 10
        flattens the position, the replace is rejected as unknown and the pending ask goes out as a
        new while flat.
      - high
-     - A fill drops the pending quotes of its instrument, counted. A quote computed before a fill
-       on its instrument is never released.
+     - No quote waits for an ack. The requote after the ack and the fill's refresh both go through
+       a replay, which recomputes the quote from the latest book, position and record.
      - ``reduce_only_fill_drops_pending``
    * - 7
      - A reset in mid-traffic zeroes positions, and an ack for a request sent before the reset
        frees a slot now held by another side, giving two requests in flight on that side.
      - medium
-     - Acks are checked against the slot's instrument, side and sent state, and mismatches are
-       dropped and counted. A position-load command goes through the fill path. Order entry is
-       reset with the engine.
+     - An ack is valid only when its slot equals 2 * instrument + side, that side is in flight and
+       its request's beat has handshaked. Others are dropped and counted. A position-load command
+       goes through the fill path. Order entry is reset with the engine.
      - ``ack_after_reset``
    * - 8
      - Empty bucket and an ask in flight. A pending cancel, which holds no tokens, is superseded
        by a quote that takes none because it supersedes. A flickering book bypasses both limits
        every round trip.
      - medium
-     - A pending entry records whether it holds tokens. A quote that replaces an entry holding
-       none must take tokens or be throttled, leaving the older entry.
+     - A side in flight takes no tokens and sends nothing. The quote that follows its ack comes
+       from a replay's decision, which needs tokens like any other and is throttled without them.
      - ``token_supersede_pending_cancel``
    * - 9
      - The sequence RAM is zeroed at start, so a first update with sequence 0 is stale, and after
@@ -96,15 +103,16 @@ First review
      - A commit of one instrument drops the pending quotes of every instrument, because the check
        compares the global generation.
      - low
-     - A pending quote is dropped only if its own instrument's bank select changed or more than
-       one commit has happened since it was computed.
+     - Nothing pending can be dropped. A commit sets the replay bit of every instrument whose bank
+       select flips, and a requote after ack is served by a replay under the record in effect.
      - ``commit_keeps_other_pending``
    * - 11
      - Updates at one per cycle that each want two requests. The port sends one beat per cycle,
        so the backlog grows until requests miss the 24-cycle limit and the slots fill.
      - high
      - A direct request is issued only if it can be valid by cycle 24 with the port ready,
-       otherwise it is throttled and counted (a cancel becomes owed).
+       otherwise it is throttled and counted (a cancel becomes owed). A throttled quote sets the
+       replay bit and is sent by the replay.
      - ``output_budget_two_per_update``
    * - 12
      - The constraint and fair-value stages of the first plan need more than 24 cycles.
@@ -143,41 +151,95 @@ Second review
        into a cancel, the side is not live so nothing is owed, and the ack then makes the quote
        live under the kill.
      - high
-     - On a kill every slot holding a new or replace gets a pending cancel, and no update clears a
-       kill cancel.
+     - While the kill is in effect, the ack path cancels every side that is live after its ack.
      - ``kill_new_unacked_quiet_book``
    * - B
      - An update whose replace is blocked by a recent fill is never retried when the book stays
        quiet, so the old quote stays live.
      - medium
-     - None yet. The refresh flag stays set and the next update of the instrument requotes. Listed
-       as a known issue.
+     - The fill sets the replay bit of its instrument, and the replay recomputes the quote from the
+       stored book at the new position while the book stays quiet.
      - ``update_meets_fill_quiet_book``
    * - C
      - The 64 request slots cap the engine at 60 unacknowledged new or replace requests, so a
        market-wide move with slow acks throttles most instruments, and a kill of many live quotes
        takes many round trips.
      - medium
-     - None yet. Listed as a known issue.
-     - ``cancel_owed_slots_full`` shows the cap (60 new requests and 4 cancels fill every slot)
+     - Per-side tracking of all 2,048 sides. Only the token buckets and the output budget limit
+       requests, so up to 2,048 can be unacknowledged.
+     - ``inflight_sustained_uniform``, ``inflight_sustained_hot``, ``kill_many_live``
    * - D
      - A fully filled replace is in flight and its fill arrives before the ack. A first update
        stores a refresh replace as pending and clears refresh, a second update equal to the
        request in flight clears the pending entry, and the filled quote is then taken as live.
      - high
-     - Refresh is cleared only when a quote computed after the fill is sent, and a rejected new or
-       replace sets it again.
+     - Refresh is cleared only when a decision issues a new or replace, and a rejected new or
+       replace sets it again. Every reject sets the replay bit, so the side is requoted with a
+       new without another update.
      - ``refresh_survives_second_update``
    * - E
      - An owed cancel that waits for a slot removes a newer quote that a later update issued.
      - medium
      - A later decision clears the owed flag when it issues a quote, issues the cancel or finds the
-       live quote correct. A throttled decision keeps it, and kill flags are never cleared this way.
+       live quote correct. A throttled decision keeps it. Cancels set by the kill, the limit pull
+       or starvation are forced and never cleared by a decision.
      - ``owed_cancel_keeps_newer_quote``
    * - F
      - Direct requests use every beat under sustained traffic, so released and owed cancels wait
        without limit.
      - medium
-     - After 16 waiting cycles the oldest released or owed request gets the next beat, and the
-       direct budget counts that beat as used.
-     - ``owed_cancels_bounded``
+     - After 16 waiting cycles the head of the release queue gets the next beat, and the direct
+       budget counts that beat as used. The scanner visits every chunk of 64 sides once a sweep.
+     - ``owed_cancels_bounded``, ``direct_deadline_with_releases``
+
+Review of the revision
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - R1
+     - A replay of an instrument is prefetched while the book is busy, a newer update clears the
+       replay bit, and a commit to mode off sets it again. The held record then enters, clears the
+       bit and is dropped as not the latest, so both quotes stay live in mode off.
+     - high
+     - The bit is cleared by every entry of the instrument, a dropped replay sets it again, and a
+       held record is discarded when its instrument's book store entry is written.
+     - ``r1_prefetch_then_update_then_commit``
+   * - R2
+     - A book beat every cycle on other instruments. A replay can enter only in a cycle without a
+       beat, so an instrument whose mode or position changed on a quiet book keeps quoting on the
+       old record.
+     - high
+     - A replay bit that stays set across two epoch ticks marks the instrument starved, and the
+       scanner and the ack path cancel its live sides within 1,024 cycles.
+     - ``r2_starved_replay_cancels``, ``fill_past_soft_limit_busy_book``
+   * - R3
+     - A fill past the soft limit owes a cancel of the live bid. The replay finds the cancel in
+       flight and clears the after-ack flags, and order entry rejects the cancel as "other", so the
+       bid stays live. A refresh replace rejected as "unknown order" leaves the side unquoted.
+     - high
+     - Every reject sets the replay bit, and a cancel rejected for another reason than "unknown
+       order" sets cancel owed again with forced kept.
+     - ``cancel_rejected_other_after_pull``
+   * - R4
+     - Position +20, soft limit 40, an ask replace in flight and an update in the pipeline. A fill
+       of 70 takes the position to -50 and sets cancel after ack on the ask. The update, inside the
+       fill window, wants exactly the replace and clears the flag, and the ack leaves the ask live.
+     - high
+     - A decision with outcome position may set the after-ack flags but never clears them, and a
+       forced cancel after ack is cleared only by its ack.
+     - ``fill_flips_sign_replace_in_flight``
+   * - R5
+     - Back-to-back updates of a hot instrument need a token refill, test and subtract in the
+       resolution stage, which misses the clock or delays the request past cycle 24.
+     - medium
+     - The token RAM is read early, the refill is computed in the constraint stages, and each
+       resolution forwards its new level, so the resolution stage only selects and subtracts.
+     - ``tokens_hot_back_to_back``
