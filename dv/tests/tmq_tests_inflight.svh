@@ -389,7 +389,6 @@ task automatic test_kill_many_live();
   end while (status[STATUS_KILL_DRAINING] && polls < 20000);
   drained_cycle = clock_count;
   if (status[STATUS_KILL_DRAINING]) fail("kill still draining after 20,000 polls");
-  sb.kill_drained(cycle);
   note($sformatf("kill drained %0d cycles after the write", drained_cycle - kill_cycle));
 
   // Nothing live or in flight at order entry once drained
