@@ -700,9 +700,11 @@ task automatic test_fill_flips_sign_replace_in_flight();
     end
     step(60);
 
-    // Then R's ack: the ask must be cancelled and never quoted again
+    // Then R's ack, and that of the bid's replay: the ask must be cancelled and never quoted
+    // again
     ack_mark = u_sink.log.size();
     void'(u_oe.release_ack(62, SIDE_ASK));
+    u_oe.release_all();
     u_oe.auto_ack = 1'b1;
     settle(60);
     read_counter(CNT_POSITION, position_after);
