@@ -592,6 +592,69 @@ task automatic fill_window_case(input int unsigned instrument, input record_t re
   note($sformatf("%s: %0d direct requests, checked", what, direct));
 endtask
 
+// One bid move held at order entry, its ack and a fill of the bid both landing at offsets from
+// the next update
+task automatic ack_fill_case(input int unsigned instrument, input record_t rec,
+                             input int ack_offset, input int fill_delay, inout logic [31:0] mid,
+                             output int fill_offset);
+  book_t          book;
+  longint         update_cycle;
+  longint         fill_cycle;
+  longint         ack_cycle;
+  longint         acks_before;
+  int             mark;
+  int             direct;
+  int             found;
+  int             waited;
+  bit             early;
+  bit             in_window;
+  string          what;
+
+  u_oe.auto_ack = 1'b0;
+  mid += 40;
+  quote_book(instrument, mid, REQ_REPLACE, REQ_NONE, "held move", scratch_book);
+  mid += 40;
+  book = make_book(instrument, u_book.take_sequence(instrument), SHAPE_NORMAL, mid);
+  last_book[instrument] = book;
+  mark = u_sink.log.size();
+  acks_before = u_oe.acks_sent;
+  fork
+    begin
+      u_book.send(book, update_cycle);
+      if (!u_oe.release_ack(instrument, SIDE_BID, -1, update_cycle + longint'(ack_offset))) begin
+        fail("no held bid ack");
+      end
+    end
+    begin
+      step(fill_delay);
+      void'(u_oe.fill_order(instrument, SIDE_BID, 10));
+      u_fill.send(u_fill.make_fill(instrument, SIDE_BID, 10), fill_cycle);
+    end
+  join
+  waited = 0;
+  while (u_oe.acks_sent == acks_before && waited < 100) begin
+    step();
+    waited++;
+  end
+  ack_cycle = u_oe.last_ack_cycle;
+  u_oe.auto_ack = 1'b1;
+  settle(60);
+
+  // A direct request only when the ack came first and the fill missed the window
+  fill_offset = int'(fill_cycle - update_cycle);
+  early = ack_cycle + 2 <= update_cycle + longint'(STAGE_RESOLVE);
+  in_window = fill_offset >= 1 && fill_offset <= 19;
+  what = $sformatf("ack at u+%0d, fill at u+%0d", ack_cycle - update_cycle, fill_offset);
+  direct = direct_requests(mark, book, update_cycle);
+  found = count_requests(mark, instrument, SIDE_BID, REQ_REPLACE);
+  if (direct != ((early && !in_window) ? 1 : 0)) begin
+    fail($sformatf("%s: %0d direct requests", what, direct));
+  end
+  if (found == 0) fail($sformatf("%s: the bid was not requoted", what));
+  check_resting(instrument, book, rec, tb_position[instrument], what);
+  note($sformatf("%s: %0d direct, %0d replaces, checked", what, direct, found));
+endtask
+
 // Acks and fills of one side landing around an update's stages 19 to 21
 task automatic test_ack_window_same_side();
   record_t            rec;
@@ -635,6 +698,16 @@ task automatic test_ack_window_same_side();
                      (offset_wanted % 2 == 0) ? SIDE_ASK : SIDE_BID, mid, offset);
     if (offset != offset_wanted) begin
       fail($sformatf("fill landed at u+%0d, wanted u+%0d", offset, offset_wanted));
+    end
+  end
+
+  // Ack and fill of the held bid together, in one cycle and one cycle apart
+  for (int offset_wanted = 14; offset_wanted <= 24; offset_wanted++) begin
+    for (int apart = 0; apart <= 1; apart++) begin
+      ack_fill_case(60, rec, offset_wanted, offset_wanted + apart - correction, mid, offset);
+      if (offset != offset_wanted + apart) begin
+        fail($sformatf("fill landed at u+%0d, wanted u+%0d", offset, offset_wanted + apart));
+      end
     end
   end
   sb.final_check(cycle);
