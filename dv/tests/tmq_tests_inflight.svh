@@ -77,7 +77,7 @@ task automatic budget_account(input int mark, input longint first, input longint
   int     queued_last [];
   int     issued      [];
   bit     guard       [];
-  longint span;
+  int     span;
   longint issue;
   longint valid;
   longint key;
@@ -85,7 +85,7 @@ task automatic budget_account(input int mark, input longint first, input longint
   int     s_term;
   int     g_term;
 
-  span = last - first + 1;
+  span = int'(last - first + 1);
   queued = new[span];
   queued_last = new[span];
   issued = new[span];
@@ -1074,8 +1074,8 @@ task automatic test_tokens_hot_back_to_back();
   int                 mark;
   logic        [31:0] throttled_before;
   logic        [31:0] throttled_after;
-  int                 depth;
-  int                 spacing;
+  longint             depth;
+  longint             spacing;
 
   // Instrument bucket of 4 tokens, one more every 16 cycles
   depth = 4;
@@ -1099,11 +1099,11 @@ task automatic test_tokens_hot_back_to_back();
   full_again = first - 64'd100000;
   foreach (takes[t]) begin
     for (int j = 1; j <= takes[t]; j++) begin
-      if (full_again - t > longint'((depth - j) * spacing)) violations++;
+      if (full_again - t > (depth - longint'(j)) * spacing) violations++;
     end
-    full_again = ((full_again > t) ? full_again : t) + longint'(takes[t] * spacing);
+    full_again = ((full_again > t) ? full_again : t) + longint'(takes[t]) * spacing;
   end
-  supply = depth + int'((last_resolve - first) / spacing);
+  supply = int'(depth + (last_resolve - first) / spacing);
   note($sformatf("instrument bucket: %0d quotes from resolution %0d to %0d, arithmetic allows %0d",
                  total, first - reset_base, last_resolve - reset_base, supply));
   note($sformatf("  %0d throttled updates", throttled_after - throttled_before));
@@ -1132,7 +1132,7 @@ task automatic test_tokens_hot_back_to_back();
       for (int j = 1; j <= takes[t]; j++) if (level < 256 * j) violations++;
     end
     level = ((level + 16 < 4 * 256) ? level + 16 : 4 * 256) -
-        256 * (takes.exists(t) ? takes[t] : 0);
+        256 * (takes.exists(t) ? longint'(takes[t]) : 64'sd0);
   end
   supply = 4 + int'((last_resolve - first) * 16 / 256);
   note($sformatf("global bucket: %0d quotes, arithmetic allows %0d", total, supply));
