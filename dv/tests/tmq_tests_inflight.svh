@@ -1,8 +1,12 @@
 // Directed tests of the per-side in-flight tracking
 
-// Bound on the pull's cancel after the fill, with few sides owed elsewhere: pull in f+3, one
-// sweep of 32 visits plus a chunk of 64 picks, the try two cycles on, the 16-cycle release guard
-// and the beat
+// Pull's cancel after the fill with no other side owed and the port idle: owed from f+4, the
+// chunk visited within 32 cycles, tried two cycles later and valid two cycles after that
+localparam longint PULL_QUIET_FIRST = 4 + 2 + 2;
+localparam longint PULL_QUIET_LAST = 4 + 31 + 2 + 2;
+
+// The same with the port busy and up to 64 sides owed elsewhere: one sweep of 32 visits plus
+// 64 picks, a second chunk of 64 picks, the try and the 16-cycle release guard
 localparam longint PULL_CANCEL_LIMIT = 3 + 32 + 64 + 64 + 2 + 16 + 3;
 
 // Starvation bound after the replay bit is set in f+2
@@ -809,6 +813,62 @@ function automatic int first_request(int mark, int unsigned instrument, side_e s
   return -1;
 endfunction
 
+// Fill of a live bid past the soft limit while a book beat arrives every cycle on 32 other
+// instruments: the bid is cancelled by the scanner and the ask, starved of its replay, within the
+// starvation bound
+task automatic pull_under_stream(input int unsigned instrument, input int unsigned first_other,
+                                 input string what, input longint first, input longint last);
+  longint fill_cycle;
+  longint delay;
+  int     mark;
+  int     n;
+
+  u_book.instrument_base = first_other;
+  u_book.instrument_count = 32;
+  u_book.mix = MIX_UNIFORM;
+  fork
+    u_book.stream_traffic(2000);
+    begin
+      // Land the fill at any phase of the scanner's 32-cycle sweep
+      step(300 + $urandom_range(0, 31));
+      mark = u_sink.log.size();
+      void'(u_oe.fill_order(instrument, SIDE_BID, 50));
+      u_fill.send(u_fill.make_fill(instrument, SIDE_BID, 50), fill_cycle);
+    end
+  join
+  u_book.drain();
+
+  // Pulled bid
+  n = first_request(mark, instrument, SIDE_BID, REQ_CANCEL);
+  if (n < 0) begin
+    fail($sformatf("%s: no cancel of the bid of %0d after the fill", what, instrument));
+  end else begin
+    delay = u_sink.log[n].valid_cycle - fill_cycle;
+    note($sformatf("%s: pulled bid cancelled %0d cycles after the fill (%0d to %0d)", what, delay,
+                   first, last));
+    $display("PULL %s: cancel %0d cycles after the fill", what, delay);
+    if (delay < first || delay > last) begin
+      fail($sformatf("%s: pull cancel valid %0d cycles after the fill", what, delay));
+    end
+    if (u_sink.log[n].req.seq_num != 0) fail("pull cancel carries a sequence number");
+  end
+  if (count_requests(mark, instrument, SIDE_BID, REQ_NEW) +
+      count_requests(mark, instrument, SIDE_BID, REQ_REPLACE) != 0) begin
+    fail($sformatf("%s: the bid of %0d was quoted past the soft limit", what, instrument));
+  end
+
+  // Starved ask
+  n = first_request(mark, instrument, SIDE_ASK, REQ_CANCEL);
+  if (n < 0) begin
+    fail($sformatf("%s: the starved ask of %0d was not cancelled", what, instrument));
+  end else begin
+    delay = u_sink.log[n].valid_cycle - fill_cycle;
+    note($sformatf("%s: starved ask cancelled %0d cycles after the fill", what, delay));
+    if (delay <= 2 + 256) fail("the ask was cancelled before its replay bit could be marked");
+    if (delay > STARVED_CANCEL_LIMIT) fail($sformatf("starved ask cancel took %0d cycles", delay));
+  end
+endtask
+
 // Pull past the soft limit while a book beat arrives every cycle on other instruments
 task automatic test_fill_past_soft_limit_busy_book();
   int unsigned        others      [$];
@@ -833,53 +893,21 @@ task automatic test_fill_past_soft_limit_busy_book();
   configure(others, rec);
   configure_one(100, limited);
   configure_one(101, limited);
+  configure_one(102, limited);
   instruments = others;
   instruments.push_back(100);
   instruments.push_back(101);
+  instruments.push_back(102);
   u_oe.fast_acks();
   quote_all_sides(instruments);
-  u_book.instrument_base = 0;
-  u_book.instrument_count = 32;
-  u_book.mix = MIX_UNIFORM;
 
-  // Bid of 100 live and not in flight: owed by the pull, sent by the scanner
+  // Bid of 100 live and not in flight, the stream on instruments in mode off: owed by the pull
+  // and sent by the scanner at its next visit
   watch_book_ready = 1'b1;
-  fork
-    u_book.stream_traffic(2000);
-    begin
-      step(300);
-      mark = u_sink.log.size();
-      void'(u_oe.fill_order(100, SIDE_BID, 50));
-      u_fill.send(u_fill.make_fill(100, SIDE_BID, 50), fill_cycle);
-    end
-  join
-  u_book.drain();
-  n = first_request(mark, 100, SIDE_BID, REQ_CANCEL);
-  if (n < 0) begin
-    fail("no cancel of the bid of 100 after the fill past the soft limit");
-  end else begin
-    delay = u_sink.log[n].valid_cycle - fill_cycle;
-    note($sformatf("pulled bid cancelled %0d cycles after the fill (limit %0d)", delay,
-                   PULL_CANCEL_LIMIT));
-    $display("PULL cancel %0d cycles after the fill", delay);
-    if (delay > PULL_CANCEL_LIMIT) fail($sformatf("pull cancel took %0d cycles", delay));
-    if (u_sink.log[n].req.seq_num != 0) fail("pull cancel carries a sequence number");
-  end
-  if (count_requests(mark, 100, SIDE_BID, REQ_NEW) + count_requests(mark, 100, SIDE_BID, REQ_REPLACE)
-      != 0) begin
-    fail("the bid of 100 was quoted past the soft limit");
-  end
+  pull_under_stream(100, 200, "stream in mode off", PULL_QUIET_FIRST, PULL_QUIET_LAST);
 
-  // The ask, starved of its replay, is cancelled within the starvation bound
-  n = first_request(mark, 100, SIDE_ASK, REQ_CANCEL);
-  if (n < 0) begin
-    fail("the starved ask of 100 was not cancelled");
-  end else begin
-    delay = u_sink.log[n].valid_cycle - fill_cycle;
-    note($sformatf("starved ask cancelled %0d cycles after the fill", delay));
-    if (delay <= 2 + 256) fail("the ask was cancelled before its replay bit could be marked");
-    if (delay > STARVED_CANCEL_LIMIT) fail($sformatf("starved ask cancel took %0d cycles", delay));
-  end
+  // Bid of 102 the same, the stream on quoting instruments keeping the port busy
+  pull_under_stream(102, 0, "stream of quotes", PULL_QUIET_FIRST, PULL_CANCEL_LIMIT);
 
   // Bid of 101 in flight at the fill: cancel after ack
   u_oe.slow_acks(600, 700);
@@ -932,6 +960,7 @@ task automatic test_fill_past_soft_limit_busy_book();
   settle();
   check_resting(100, last_book[100], limited, tb_position[100], "100 after the stream");
   check_resting(101, last_book[101], limited, tb_position[101], "101 after the stream");
+  check_resting(102, last_book[102], limited, tb_position[102], "102 after the stream");
   refresh_and_check(others);
   sb.final_check(cycle);
 endtask
