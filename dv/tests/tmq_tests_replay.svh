@@ -1,9 +1,14 @@
 // Directed tests of the replay path
 
-// Starvation marks fall on epoch ticks, so a replay bit set for less than one epoch is never
-// marked, and the cancels of a marked instrument are due within the stated bound
+// A replay bit set for one epoch or less is never marked starved. The bound is on the issue of
+// the cancels, and a cancel joining the release queue is valid on the port two cycles later.
 localparam longint REPLAY_EPOCH = longint'(CFG_DEFAULT.replay_epoch);
 localparam longint STARVE_BOUND = 1024;
+localparam longint RELEASE_TO_BEAT = 2;
+
+// Cycles a test gives the replay scanner to pick a set bit and ingress to read its book, well
+// inside one epoch
+localparam int unsigned PICK_WAIT = 80;
 
 // Book stream as the replay tests see it
 bit                 replay_watch = 1'b0;
@@ -194,11 +199,26 @@ task automatic fill_resting(input int unsigned instrument, input side_e side,
               fill_cycle);
 endtask
 
-// Hold the stream for one cycle next to the next beat of an instrument: right after it, or
+// Check that exactly one replay entered around an empty cycle, so the arrangement held
+task automatic expect_one_replay(input logic [31:0] replays_before, input string what);
+  logic [31:0] replays_after;
+  read_counter(CNT_REPLAYS, replays_after);
+  if (replays_after - replays_before != 32'd1) begin
+    fail($sformatf("%s: %0d replays entered around the empty cycle, expected the one held",
+                   what, replays_after - replays_before));
+  end
+endtask
+
+// Queue an update on a busy stream and hold the stream for one cycle right after its beat or
 // right before it. The replay waiting in ingress takes the empty cycle.
-task automatic gap_beside(input int unsigned instrument, input bit after, output longint gap_cycle,
+task automatic gap_beside(input book_t book, input bit after, output longint gap_cycle,
                           output longint beat_cycle);
   int unsigned waited;
+  int unsigned instrument;
+  logic [31:0] replays_before;
+  instrument = int'(book.instrument);
+  read_counter(CNT_REPLAYS, replays_before);
+  u_book.push(book);
   waited = 0;
   forever begin
     if (after && u_book.valid_o && u_book.data_o.instrument == INSTR_W'(instrument)) break;
@@ -222,10 +242,14 @@ task automatic gap_beside(input int unsigned instrument, input bit after, output
   if (!after) step();
   beat_cycle = latest_cycle[instrument];
   if (!gap_at.exists(gap_cycle)) fail($sformatf("cycle %0d was meant to be empty", gap_cycle));
+  step(4);
+  expect_one_replay(replays_before, $sformatf("instrument %0d", instrument));
 endtask
 
-// Leave one cycle of a busy stream empty; returns that cycle
-task automatic gap_now(output longint gap_cycle);
+// Leave one cycle of a busy stream empty for the replay held in ingress; returns that cycle and
+// the replay count before it
+task automatic gap_now(output longint gap_cycle, output logic [31:0] replays_before);
+  read_counter(CNT_REPLAYS, replays_before);
   u_book.idle_permille = 1000;
   step();
   gap_cycle = clock_count;
@@ -611,7 +635,7 @@ task automatic expect_starved_cancels(input int mark, input int unsigned instrum
     note($sformatf("%s: %s %0d cycles after the replay bit was set", what, req_text(found[n].req),
                    waited));
     if (found[n].req.kind != REQ_CANCEL) fail($sformatf("%s: expected a cancel", what));
-    if (waited > STARVE_BOUND) begin
+    if (waited > STARVE_BOUND + RELEASE_TO_BEAT) begin
       fail($sformatf("%s: cancel %0d cycles after the replay bit, bound %0d", what, waited,
                      STARVE_BOUND));
     end
@@ -714,6 +738,7 @@ task automatic test_replay_update_adjacent();
   logic        [31:0] dropped_after;
   logic        [31:0] position_before;
   logic        [31:0] position_after;
+  logic        [31:0] replays_before;
   int unsigned        instruments     [$] = '{70, 71, 72};
 
   replay_start();
@@ -731,12 +756,11 @@ task automatic test_replay_update_adjacent();
     busy_on = 1'b1;
     step(10);
     fill_resting(instrument, SIDE_BID, 30, fill_cycle);
-    step(40);
+    step(PICK_WAIT);
     mark = u_sink.log.size();
     book_next = make_book(instrument, u_book.take_sequence(instrument), SHAPE_NORMAL,
                           book_old.bid[0].price + 32'd9);
-    u_book.push(book_next);
-    gap_beside(instrument, order == 0, gap_cycle, beat_cycle);
+    gap_beside(book_next, order == 0, gap_cycle, beat_cycle);
     note($sformatf("instrument %0d: update in cycle %0d, empty cycle %0d", instrument, beat_cycle,
                    gap_cycle));
     if (beat_cycle - gap_cycle != ((order == 0) ? -1 : 1)) begin
@@ -782,11 +806,13 @@ task automatic test_replay_update_adjacent();
   busy_on = 1'b1;
   step(10);
   commit_read(commit_cycle);
-  step(40);
+  step(PICK_WAIT);
   mark = u_sink.log.size();
-  gap_now(gap_cycle);
+  gap_now(gap_cycle, replays_before);
   step(3);
   fill_resting(instruments[2], SIDE_BID, 30, fill_cycle);
+  step(4);
+  expect_one_replay(replays_before, "replay before the fill");
   note($sformatf("instrument %0d: replay in cycle %0d, fill in cycle %0d", instruments[2],
                  gap_cycle, fill_cycle));
   if (fill_cycle - gap_cycle < 1 || fill_cycle - gap_cycle > 19) begin
@@ -926,11 +952,10 @@ task automatic test_replay_counters();
   busy_on = 1'b1;
   step(10);
   fill_resting(81, SIDE_ASK, 30, fill_cycle);
-  step(40);
+  step(PICK_WAIT);
   book_next = make_book(81, u_book.take_sequence(81), SHAPE_NORMAL,
                         latest_book[81].bid[0].price + 32'd7);
-  u_book.push(book_next);
-  gap_beside(81, 1'b1, gap_cycle, beat_cycle);
+  gap_beside(book_next, 1'b1, gap_cycle, beat_cycle);
   step(40);
   busy_stop(stop_cycle);
   settle(60);
