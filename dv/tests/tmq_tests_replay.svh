@@ -635,6 +635,10 @@ task automatic expect_starved_cancels(input int mark, input int unsigned instrum
     note($sformatf("%s: %s %0d cycles after the replay bit was set", what, req_text(found[n].req),
                    waited));
     if (found[n].req.kind != REQ_CANCEL) fail($sformatf("%s: expected a cancel", what));
+    if (found[n].req.seq_num != 0 || found[n].req.generation != replay_generation) begin
+      fail($sformatf("%s: a scanner cancel carries sequence 0 and generation %0d", what,
+                     replay_generation));
+    end
     if (waited > STARVE_BOUND + RELEASE_TO_BEAT) begin
       fail($sformatf("%s: cancel %0d cycles after the replay bit, bound %0d", what, waited,
                      STARVE_BOUND));
@@ -701,13 +705,16 @@ task automatic test_r2_starved_replay_cancels();
   fill_resting(instrument, SIDE_ASK, 30, fill_cycle);
   expect_starved_cancels(mark, instrument, fill_cycle + 2, "fill on a busy stream", worst_fill);
   step(40);
-  book_next = make_book(instrument, u_book.take_sequence(instrument), SHAPE_NORMAL, 32'd15020);
-  mark = u_sink.log.size();
-  u_book.push(book_next);
-  while (latest_book[instrument].seq_num != book_next.seq_num) step();
+
+  // Quiet stream: the replay that was starved enters and quotes again
   replay_plan(instrument, rec, -1, plan);
-  check_plan(mark, instrument, rec, plan, "next update after the starved fill", first_valid);
+  if (plan[0] != REQ_NEW || plan[1] != REQ_NEW) fail("quotes still resting after the starved cancels");
+  mark = u_sink.log.size();
   busy_stop(stop_cycle);
+  check_plan(mark, instrument, rec, plan, "replay once the stream is quiet", first_valid);
+  if (first_valid >= 0) begin
+    note($sformatf("replay quotes %0d cycles after the stream went quiet", first_valid - stop_cycle));
+  end
 
   $display("STARVED_CANCEL worst %0d cycles after a commit, %0d after a fill (bound %0d)",
            worst_commit, worst_fill, STARVE_BOUND);
