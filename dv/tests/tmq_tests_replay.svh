@@ -302,14 +302,8 @@ function automatic void check_entries(int mark, string what, ref int replayed,
 
     // Find the empty cycle the replay entered in, the earlier one where both qualify
     entry_cycle = -1;
-    if (gap_at.exists(valid_cycle - longint'(STAGE_SEND) - 1)) begin
-      entry_cycle = valid_cycle - longint'(STAGE_SEND) - 1;
-    end
-    if (entry_cycle < 0 && gap_at.exists(valid_cycle - longint'(STAGE_SEND) - 2)) begin
-      entry_cycle = valid_cycle - longint'(STAGE_SEND) - 2;
-    end
-    if (gap_at.exists(valid_cycle - longint'(LATENCY_LIMIT))) begin
-      entry_cycle = valid_cycle - longint'(LATENCY_LIMIT);
+    for (longint back = longint'(LATENCY_LIMIT) - 1; back <= longint'(LATENCY_LIMIT); back++) begin
+      if (gap_at.exists(valid_cycle - back)) entry_cycle = valid_cycle - back;
     end
     if (entry_cycle < 0) begin
       if (failures++ < 10) begin
