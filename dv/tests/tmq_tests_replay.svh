@@ -199,30 +199,31 @@ task automatic fill_resting(input int unsigned instrument, input side_e side,
               fill_cycle);
 endtask
 
-// Check that exactly one replay entered around an empty cycle, so the arrangement held
-task automatic expect_one_replay(input logic [31:0] replays_before, input string what);
+// Check the number of replays that entered around an empty cycle
+task automatic expect_replays(input logic [31:0] replays_before, input int unsigned low,
+                              input int unsigned high, input string what);
   logic [31:0] replays_after;
   read_counter(CNT_REPLAYS, replays_after);
-  if (replays_after - replays_before != 32'd1) begin
-    fail($sformatf("%s: %0d replays entered around the empty cycle, expected the one held",
-                   what, replays_after - replays_before));
+  if (replays_after - replays_before < 32'(low) || replays_after - replays_before > 32'(high)) begin
+    fail($sformatf("%s: %0d replays entered around the empty cycle, expected %0d to %0d", what,
+                   replays_after - replays_before, low, high));
   end
 endtask
 
-// Queue an update on a busy stream and hold the stream for one cycle right after its beat or
-// right before it. The replay waiting in ingress takes the empty cycle.
-task automatic gap_beside(input book_t book, input bit after, output longint gap_cycle,
-                          output longint beat_cycle);
+// Queue an update on a busy stream and leave the stream empty in one cycle at an offset from
+// its beat: 1 for the cycle after it, -1 for the cycle before it. The replay waiting in ingress
+// takes the empty cycle. Returns the replay count from before the update.
+task automatic gap_beside(input book_t book, input int offset, output longint gap_cycle,
+                          output longint beat_cycle, output logic [31:0] replays_before);
   int unsigned waited;
   int unsigned instrument;
-  logic [31:0] replays_before;
   instrument = int'(book.instrument);
   read_counter(CNT_REPLAYS, replays_before);
   u_book.push(book);
   waited = 0;
   forever begin
-    if (after && u_book.valid_o && u_book.data_o.instrument == INSTR_W'(instrument)) break;
-    if (!after && u_book.valid_o && u_book.queue.size() >= 2 &&
+    if (offset > 0 && u_book.valid_o && u_book.data_o.instrument == INSTR_W'(instrument)) break;
+    if (offset < 0 && u_book.valid_o && u_book.queue.size() >= 2 &&
         u_book.queue[1].instrument == INSTR_W'(instrument)) begin
       break;
     end
@@ -234,16 +235,20 @@ task automatic gap_beside(input book_t book, input bit after, output longint gap
   end
 
   // Skip one beat slot, then let the stream run on
+  if (offset > 1) step(offset - 1);
   u_book.idle_permille = 1000;
   step();
   gap_cycle = clock_count;
   u_book.idle_permille = 0;
   step();
-  if (!after) step();
+  if (offset < 0) step();
   beat_cycle = latest_cycle[instrument];
   if (!gap_at.exists(gap_cycle)) fail($sformatf("cycle %0d was meant to be empty", gap_cycle));
+  if (gap_cycle - beat_cycle != longint'(offset)) begin
+    fail($sformatf("empty cycle %0d is not %0d cycles from the update in %0d", gap_cycle, offset,
+                   beat_cycle));
+  end
   step(4);
-  expect_one_replay(replays_before, $sformatf("instrument %0d", instrument));
 endtask
 
 // Leave one cycle of a busy stream empty for the replay held in ingress; returns that cycle and
@@ -258,11 +263,12 @@ task automatic gap_now(output longint gap_cycle, output logic [31:0] replays_bef
   if (!gap_at.exists(gap_cycle)) fail($sformatf("cycle %0d was meant to be empty", gap_cycle));
 endtask
 
-// Attribute every request since a mark to its entry cycle and check the record it ran on. A
+// Attribute the requests logged from first to before last to their entry cycles and check the
+// record each ran on. A
 // request more than 24 cycles after its book came from a replay, which must have entered in an
 // empty book cycle 23 or 24 cycles before the beat, and no newer update of the instrument may
 // have been accepted before that.
-function automatic void check_entries(int mark, string what, ref int replayed,
+function automatic void check_entries(int first, int last, string what, ref int replayed,
                                       ref longint worst_direct, ref longint worst_replay);
   longint next_cycle_of[longint];
   longint previous_key [int unsigned];
@@ -282,7 +288,7 @@ function automatic void check_entries(int mark, string what, ref int replayed,
   end
 
   failures = 0;
-  for (int n = mark; n < u_sink.log.size(); n++) begin
+  for (int n = first; n < last; n++) begin
     req_t request;
     request = u_sink.log[n].req;
 
@@ -506,7 +512,7 @@ task automatic test_replay_commit_all_half_load();
   replayed = 0;
   worst_direct = -1;
   worst_replay = -1;
-  check_entries(mark, "half load", replayed, worst_direct, worst_replay);
+  check_entries(mark, u_sink.log.size(), "half load", replayed, worst_direct, worst_replay);
   note($sformatf("%0d requests since the commit, %0d of them from replays (%0d news)",
                  requests_since(mark), replayed, quoted_by_replay));
   note($sformatf("replays counted %0d, last new %0d cycles after the commit",
@@ -740,7 +746,8 @@ task automatic test_replay_update_adjacent();
   logic        [31:0] position_before;
   logic        [31:0] position_after;
   logic        [31:0] replays_before;
-  int unsigned        instruments     [$] = '{70, 71, 72};
+  int unsigned        instruments     [$] = '{70, 71, 72, 73, 74, 75};
+  int                 offsets         [5] = '{-1, 1, 2, 3, 4};
 
   replay_start();
   rec = default_record();
@@ -748,10 +755,10 @@ task automatic test_replay_update_adjacent();
   replay_quote_all(instruments, rec);
   read_generation();
 
-  // Update in the cycle before the replay, then replay before the update
-  for (int order = 0; order < 2; order++) begin
+  // Replay in the cycle before the update, and 1 to 4 cycles after it
+  foreach (offsets[o]) begin
     int unsigned instrument;
-    instrument = instruments[order];
+    instrument = instruments[o];
     read_counter(CNT_REPLAY_DROPPED, dropped_before);
     book_old = latest_book[instrument];
     busy_on = 1'b1;
@@ -761,48 +768,45 @@ task automatic test_replay_update_adjacent();
     mark = u_sink.log.size();
     book_next = make_book(instrument, u_book.take_sequence(instrument), SHAPE_NORMAL,
                           book_old.bid[0].price + 32'd9);
-    gap_beside(book_next, order == 0, gap_cycle, beat_cycle);
+    gap_beside(book_next, offsets[o], gap_cycle, beat_cycle, replays_before);
     note($sformatf("instrument %0d: update in cycle %0d, empty cycle %0d", instrument, beat_cycle,
                    gap_cycle));
-    if (beat_cycle - gap_cycle != ((order == 0) ? -1 : 1)) begin
-      fail("the update and the empty cycle are not adjacent");
-    end
+
+    // A held record is discarded when the update writes the book store, three cycles on
+    if (offsets[o] <= 3) expect_replays(replays_before, 1, 1, $sformatf("offset %0d", offsets[o]));
+    else expect_replays(replays_before, 0, 1, $sformatf("offset %0d", offsets[o]));
     step(60);
     busy_stop(stop_cycle);
     settle(60);
     read_counter(CNT_REPLAY_DROPPED, dropped_after);
 
-    // The replay in the empty cycle ran only when its record was still the latest
+    // A replay behind the update never runs on the record it replaced
     instrument_log(mark, instrument, found);
     replay_beats = 0;
     foreach (found[n]) begin
       if (found[n].req.seq_num != book_old.seq_num[REQ_SEQ_W-1:0]) continue;
-      if (found[n].req.kind == REQ_CANCEL) continue;
       replay_beats++;
-      if (order == 0) fail($sformatf("replay on the replaced book: %s", req_text(found[n].req)));
+      if (offsets[o] > 0) fail($sformatf("replay on the replaced book: %s", req_text(found[n].req)));
       else if (found[n].valid_cycle - gap_cycle > longint'(LATENCY_LIMIT)) begin
         fail($sformatf("replay request %0d cycles after its entry", found[n].valid_cycle - gap_cycle
                        ));
       end
     end
-    if (order == 0) begin
-      note($sformatf("update then replay: %0d replays dropped", dropped_after - dropped_before));
-      if (dropped_after - dropped_before != 32'd1) begin
-        fail($sformatf("%0d replays dropped, expected the one behind the update",
-                       dropped_after - dropped_before));
-      end
-    end else begin
-      note($sformatf("replay then update: %0d requests from the replay", replay_beats));
-      if (replay_beats == 0) fail("no request from the replay in the empty cycle");
-      if (dropped_after != dropped_before) fail("a replay ahead of the update was dropped");
+    note($sformatf("replay %0d cycles from the update: %0d dropped, %0d requests from it",
+                   offsets[o], dropped_after - dropped_before, replay_beats));
+    if (offsets[o] < 0 && replay_beats == 0) fail("no request from the replay in the empty cycle");
+    if (dropped_after - dropped_before != ((offsets[o] >= 1 && offsets[o] <= 3) ? 32'd1 : 32'd0))
+    begin
+      fail($sformatf("replay %0d cycles from the update: %0d replays dropped", offsets[o],
+                     dropped_after - dropped_before));
     end
-    check_latest(instrument, (order == 0) ? "update then replay" : "replay then update");
+    check_latest(instrument, $sformatf("replay %0d cycles from the update", offsets[o]));
   end
 
   // Replay entering 1 to 19 cycles before a fill of its instrument
   rec_wide = rec;
   rec_wide.half_spread = 32'd5 << 16;
-  u_axi.stage(instruments[2], rec_wide);
+  u_axi.stage(instruments[5], rec_wide);
   read_counter(CNT_POSITION, position_before);
   busy_on = 1'b1;
   step(10);
@@ -811,10 +815,10 @@ task automatic test_replay_update_adjacent();
   mark = u_sink.log.size();
   gap_now(gap_cycle, replays_before);
   step(3);
-  fill_resting(instruments[2], SIDE_BID, 30, fill_cycle);
+  fill_resting(instruments[5], SIDE_BID, 30, fill_cycle);
   step(4);
-  expect_one_replay(replays_before, "replay before the fill");
-  note($sformatf("instrument %0d: replay in cycle %0d, fill in cycle %0d", instruments[2],
+  expect_replays(replays_before, 1, 1, "replay before the fill");
+  note($sformatf("instrument %0d: replay in cycle %0d, fill in cycle %0d", instruments[5],
                  gap_cycle, fill_cycle));
   if (fill_cycle - gap_cycle < 1 || fill_cycle - gap_cycle > 19) begin
     fail("the fill is outside the replay's recent-fill window");
@@ -825,14 +829,14 @@ task automatic test_replay_update_adjacent();
   read_counter(CNT_POSITION, position_after);
 
   // The replay sends no quote, and the one behind the fill requotes
-  instrument_log(mark, instruments[2], found);
+  instrument_log(mark, instruments[5], found);
   foreach (found[n]) begin
     if (found[n].req.kind != REQ_CANCEL && found[n].valid_cycle - gap_cycle <= longint'(LATENCY_LIMIT)) begin
       fail($sformatf("replay that met a fill sent %s", req_text(found[n].req)));
     end
   end
   if (position_after == position_before) fail("outcome position not counted for the replay");
-  check_latest(instruments[2], "replay meeting a fill");
+  check_latest(instruments[5], "replay meeting a fill");
   sb.final_check(cycle);
 endtask
 
@@ -843,7 +847,8 @@ task automatic test_replay_throughput_with_fills();
   longint             phase_cycle     [3];
   longint             phase_accepted  [3];
   logic        [31:0] phase_replays   [3];
-  int                 phase_mark      [3];
+  int                 phase_mark      [4];
+  string              phase_name      [3] = '{"with gaps", "without gaps", "after the stream"};
   int                 replayed;
   longint             worst_direct;
   longint             worst_replay;
@@ -874,6 +879,7 @@ task automatic test_replay_throughput_with_fills();
     begin
       while (u_book.accepted < phase_accepted[0] + 5000) step();
       u_book.idle_permille = 0;
+      step(8);
       phase_cycle[1] = clock_count;
       phase_accepted[1] = u_book.accepted;
       phase_mark[1] = u_sink.log.size();
@@ -890,26 +896,31 @@ task automatic test_replay_throughput_with_fills();
   watch_book_ready = 1'b0;
   note("traffic done");
   settle();
+  phase_mark[3] = u_sink.log.size();
   read_counter(CNT_STARVED, starved);
 
-  // Rate and latency of each half
-  for (int phase = 0; phase < 2; phase++) begin
-    updates = phase_accepted[phase+1] - phase_accepted[phase];
-    cycles = phase_cycle[phase+1] - phase_cycle[phase];
+  // Latency of each half and of the tail, and the rate of each half
+  for (int phase = 0; phase < 3; phase++) begin
     replayed = 0;
     worst_direct = -1;
     worst_replay = -1;
-    check_entries(phase_mark[phase], (phase == 0) ? "with gaps" : "without gaps", replayed,
+    check_entries(phase_mark[phase], phase_mark[phase+1], phase_name[phase], replayed,
                   worst_direct, worst_replay);
-    $display("REPLAY_TRAFFIC %s: %0d updates in %0d cycles, %0d replays counted, %0d replay requests",
-             (phase == 0) ? "with gaps" : "without gaps", updates, cycles,
-             phase_replays[phase+1] - phase_replays[phase], replayed);
-    $display("REPLAY_TRAFFIC %s: worst latency %0d cycles from a book, %0d from a replay entry",
-             (phase == 0) ? "with gaps" : "without gaps", worst_direct, worst_replay);
+    $display("REPLAY_TRAFFIC %s: %0d requests, worst latency %0d cycles from a book, %0d from a replay entry (%0d replay requests)",
+             phase_name[phase], phase_mark[phase+1] - phase_mark[phase], worst_direct,
+             worst_replay, replayed);
     if (worst_direct > longint'(LATENCY_LIMIT) || worst_replay > longint'(LATENCY_LIMIT)) begin
       fail($sformatf("latency above %0d cycles", LATENCY_LIMIT));
     end
+    if (phase == 2) continue;
+    updates = phase_accepted[phase+1] - phase_accepted[phase];
+    cycles = phase_cycle[phase+1] - phase_cycle[phase];
+    $display("REPLAY_TRAFFIC %s: %0d updates in %0d cycles, %0d replays counted",
+             phase_name[phase], updates, cycles, phase_replays[phase+1] - phase_replays[phase]);
     if (phase == 1 && updates + 4 < cycles) fail("the book stream fell below one update per cycle");
+    if (phase == 1 && phase_replays[2] != phase_replays[1]) begin
+      fail("a replay entered while a beat came every cycle");
+    end
   end
   note($sformatf("%0d starved cancels", starved));
   refresh_and_check(instruments);
@@ -929,6 +940,7 @@ task automatic test_replay_counters();
   longint             beat_cycle;
   longint             stop_cycle;
   logic        [31:0] outcomes;
+  logic        [31:0] replays_before;
   int unsigned        instruments      [$] = '{80, 81};
   int                 expected         [COUNTERS];
 
@@ -956,7 +968,8 @@ task automatic test_replay_counters();
   step(PICK_WAIT);
   book_next = make_book(81, u_book.take_sequence(81), SHAPE_NORMAL,
                         latest_book[81].bid[0].price + 32'd7);
-  gap_beside(book_next, 1'b1, gap_cycle, beat_cycle);
+  gap_beside(book_next, 1, gap_cycle, beat_cycle, replays_before);
+  expect_replays(replays_before, 1, 1, "replay behind the update");
   step(40);
   busy_stop(stop_cycle);
   settle(60);
