@@ -655,16 +655,22 @@ task automatic test_r2_starved_replay_cancels();
   record_t            rec;
   record_t            rec_off;
   book_t              book_next;
-  req_kind_e          plan          [2];
+  req_kind_e          plan           [2];
+  req_log_t           found          [$];
   longint             commit_cycle;
   longint             fill_cycle;
   longint             stop_cycle;
+  longint             release_cycle;
   longint             first_valid;
   longint             worst_commit;
   longint             worst_fill;
+  longint             worst_ack;
   int                 mark;
+  bit                 timed_out;
   logic        [31:0] starved_before;
   logic        [31:0] starved_after;
+  logic        [31:0] released_before;
+  logic        [31:0] released_after;
   int unsigned        instrument = 60;
 
   replay_start();
@@ -677,9 +683,33 @@ task automatic test_r2_starved_replay_cancels();
   read_counter(CNT_STARVED, starved_before);
   rec_off = rec;
   rec_off.mode = MODE_OFF;
-  u_axi.stage(instrument, rec_off);
 
-  // Commit to mode off while the stream is busy
+  // Mode off held off for less than one epoch: the replay itself cancels
+  u_axi.stage(instrument, rec_off);
+  busy_on = 1'b1;
+  step(20);
+  replay_plan(instrument, rec_off, -1, plan);
+  mark = u_sink.log.size();
+  commit_read(commit_cycle);
+  while (clock_count < commit_cycle + REPLAY_EPOCH - 40) step();
+  busy_stop(stop_cycle);
+  note($sformatf("mode off held off for %0d cycles", stop_cycle - commit_cycle));
+  check_plan(mark, instrument, rec_off, plan, "replay held off for less than one epoch",
+             first_valid);
+  settle(40);
+  read_counter(CNT_STARVED, starved_after);
+  if (starved_after != starved_before) fail("a replay bit set for less than one epoch was marked");
+
+  // Two-sided again on a quiet stream
+  u_axi.stage(instrument, rec);
+  replay_plan(instrument, rec, -1, plan);
+  mark = u_sink.log.size();
+  commit_read(commit_cycle);
+  check_plan(mark, instrument, rec, plan, "replay after the mode comes back", first_valid);
+  settle(40);
+
+  // Commit to mode off while the stream is busy: the scanner cancels
+  u_axi.stage(instrument, rec_off);
   busy_on = 1'b1;
   step(20);
   mark = u_sink.log.size();
@@ -700,7 +730,53 @@ task automatic test_r2_starved_replay_cancels();
   check_plan(mark, instrument, rec, plan, "next update after the starved commit", first_valid);
   step(40);
 
-  // Fill while the stream is busy
+  // Sides in flight while starved: the ack path cancels them at their acks
+  read_counter(CNT_RELEASED, released_before);
+  u_oe.auto_ack = 1'b0;
+  book_next = make_book(instrument, u_book.take_sequence(instrument), SHAPE_NORMAL, 32'd15030);
+  mark = u_sink.log.size();
+  u_book.push(book_next);
+  wait_instrument(mark, instrument, 2, 200, timed_out);
+  if (timed_out) fail("no replaces for the update held at order entry");
+  fill_resting(instrument, SIDE_BID, 30, fill_cycle);
+  while (clock_count < fill_cycle + 2 + 2 * REPLAY_EPOCH + 40) step();
+  mark = u_sink.log.size();
+  u_oe.auto_ack = 1'b1;
+  u_oe.release_all();
+  release_cycle = clock_count;
+  wait_instrument(mark, instrument, 2, 200, timed_out);
+  step(20);
+  instrument_log(mark, instrument, found);
+  worst_ack = -1;
+  if (found.size() != 2) begin
+    fail($sformatf("%0d requests after the acks of a starved instrument, expected 2 cancels",
+                   found.size()));
+    dump_requests(mark);
+  end
+  foreach (found[n]) begin
+    note($sformatf("ack path: %s %0d cycles after the acks were released", req_text(found[n].req),
+                   found[n].valid_cycle - release_cycle));
+    if (found[n].valid_cycle - release_cycle > worst_ack) worst_ack = found[n].valid_cycle - release_cycle;
+    if (found[n].req.kind != REQ_CANCEL || found[n].req.seq_num != 0) begin
+      fail("expected a cancel with sequence 0 from the ack path");
+    end
+  end
+  read_counter(CNT_RELEASED, released_after);
+  if (released_after - released_before != 32'd2) begin
+    fail($sformatf("released counted %0d cancels, expected 2", released_after - released_before));
+  end
+  step(40);
+
+  // Quiet stream: the replay that was starved quotes again
+  replay_plan(instrument, rec, -1, plan);
+  mark = u_sink.log.size();
+  busy_stop(stop_cycle);
+  check_plan(mark, instrument, rec, plan, "replay after the ack-path cancels", first_valid);
+  settle(40);
+
+  // Fill while the stream is busy: the scanner cancels
+  busy_on = 1'b1;
+  step(20);
   mark = u_sink.log.size();
   fill_resting(instrument, SIDE_ASK, 30, fill_cycle);
   expect_starved_cancels(mark, instrument, fill_cycle + 2, "fill on a busy stream", worst_fill);
@@ -720,8 +796,8 @@ task automatic test_r2_starved_replay_cancels();
            worst_commit, worst_fill, STARVE_BOUND);
   settle(40);
   read_counter(CNT_STARVED, starved_after);
-  if (starved_after - starved_before != 32'd4) begin
-    fail($sformatf("starved counted %0d cancels, expected 4", starved_after - starved_before));
+  if (starved_after - starved_before != 32'd6) begin
+    fail($sformatf("starved counted %0d cancels, expected 6", starved_after - starved_before));
   end
   check_latest(instrument, "after the starved replays");
   sb.final_check(cycle);
