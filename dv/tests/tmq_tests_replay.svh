@@ -673,7 +673,9 @@ task automatic test_r2_starved_replay_cancels();
   logic        [31:0] released_after;
   int unsigned        instrument = 60;
 
+  // Start at a seed-dependent point of the epoch, since the marks fall on fixed ticks
   replay_start();
+  step($urandom_range(0, int'(REPLAY_EPOCH) - 1));
   rec = default_record();
   rec.skew = 32'd40 << 16;
   configure_one(instrument, rec);
@@ -774,7 +776,8 @@ task automatic test_r2_starved_replay_cancels();
   check_plan(mark, instrument, rec, plan, "replay after the ack-path cancels", first_valid);
   settle(40);
 
-  // Fill while the stream is busy: the scanner cancels
+  // Fill while the stream is busy, at another point of the epoch: the scanner cancels
+  step($urandom_range(0, int'(REPLAY_EPOCH) - 1));
   busy_on = 1'b1;
   step(20);
   mark = u_sink.log.size();
