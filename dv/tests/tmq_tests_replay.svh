@@ -825,7 +825,9 @@ task automatic test_replay_update_adjacent();
   logic        [31:0] position_before;
   logic        [31:0] position_after;
   logic        [31:0] replays_before;
-  int unsigned        instruments     [$] = '{70, 71, 72, 73, 74, 75};
+  int unsigned        instruments     [$] = '{70, 71, 72, 73, 74, 75, 76};
+  logic        [31:0] stale_before;
+  logic        [31:0] stale_after;
   int                 offsets         [5] = '{-1, 1, 2, 3, 4};
 
   replay_start();
@@ -881,6 +883,37 @@ task automatic test_replay_update_adjacent();
     end
     check_latest(instrument, $sformatf("replay %0d cycles from the update", offsets[o]));
   end
+
+  // Replay in the cycle after a duplicate book update, which is stale and leaves it passed
+  read_counter(CNT_REPLAY_DROPPED, dropped_before);
+  read_counter(CNT_STALE, stale_before);
+  book_old = latest_book[instruments[6]];
+  busy_on = 1'b1;
+  step(10);
+  fill_resting(instruments[6], SIDE_BID, 30, fill_cycle);
+  step(PICK_WAIT);
+  mark = u_sink.log.size();
+  gap_beside(book_old, 1, gap_cycle, beat_cycle, replays_before);
+  expect_replays(replays_before, 1, 1, "replay behind a duplicate update");
+  step(60);
+  busy_stop(stop_cycle);
+  settle(60);
+  read_counter(CNT_REPLAY_DROPPED, dropped_after);
+  read_counter(CNT_STALE, stale_after);
+  instrument_log(mark, instruments[6], found);
+  replay_beats = 0;
+  foreach (found[n]) begin
+    if (found[n].valid_cycle - gap_cycle <= longint'(LATENCY_LIMIT)) replay_beats++;
+  end
+  note($sformatf("replay behind a duplicate update: %0d dropped, %0d requests from it",
+                 dropped_after - dropped_before, replay_beats));
+  if (dropped_after != dropped_before) fail("the replay behind a duplicate update was dropped");
+  if (replay_beats == 0) fail("no request from the replay behind a duplicate update");
+  if (stale_after - stale_before != 32'd1) begin
+    fail($sformatf("out_stale moved by %0d, expected 1 for the duplicate update",
+                   stale_after - stale_before));
+  end
+  check_latest(instruments[6], "replay behind a duplicate update");
 
   // Replay entering 1 to 19 cycles before a fill of its instrument
   rec_wide = rec;
@@ -1083,7 +1116,78 @@ task automatic test_replay_counters();
   sb.final_check(cycle);
 endtask
 
+// A quote throttled by its bucket is retried by replays until a token is there
+task automatic test_replay_throttled_retry();
+  record_t            rec;
+  book_t              book;
+  req_log_t           found          [$];
+  longint             update_cycle;
+  longint             earliest;
+  longint             ask_valid;
+  int                 mark;
+  bit                 timed_out;
+  logic        [31:0] replays_before;
+  logic        [31:0] replays_after;
+  logic        [31:0] replays_idle;
+  logic        [31:0] throttled_before;
+  logic        [31:0] throttled_after;
+  int unsigned        instrument = 90;
+
+  replay_start();
+  rec = default_record();
+  rec.token_depth = 8'd1;
+  rec.token_shift = 5'd8;
+  configure_one(instrument, rec);
+  read_generation();
+  read_counter(CNT_REPLAYS, replays_before);
+  read_counter(CNT_THROTTLED, throttled_before);
+
+  // One token: the bid goes and the ask waits for the refill
+  book = make_book(instrument, u_book.take_sequence(instrument), SHAPE_NORMAL, 32'd16000);
+  mark = u_sink.log.size();
+  u_book.send(book, update_cycle);
+  wait_instrument(mark, instrument, 2, 1000, timed_out);
+  step(40);
+  instrument_log(mark, instrument, found);
+  if (found.size() != 2) begin
+    fail($sformatf("%0d requests, expected the bid and later the ask", found.size()));
+    dump_requests(mark);
+  end
+  ask_valid = -1;
+  foreach (found[n]) begin
+    if (found[n].req.side == SIDE_ASK) ask_valid = found[n].valid_cycle;
+    if (found[n].req.side == SIDE_BID && found[n].valid_cycle - update_cycle > longint'(LATENCY_LIMIT))
+    begin
+      fail("the bid did not go with its update");
+    end
+  end
+
+  // The bucket is full again 2^token_shift cycles after the bid's resolution
+  earliest = update_cycle + longint'(STAGE_RESOLVE) + (64'd1 << rec.token_shift) + 2;
+  if (ask_valid >= 0) begin
+    note($sformatf("ask new %0d cycles after its update, %0d after the token was due",
+                   ask_valid - update_cycle, ask_valid - earliest));
+    if (ask_valid < earliest) fail("the ask went before its token was available");
+  end
+  read_counter(CNT_REPLAYS, replays_after);
+  read_counter(CNT_THROTTLED, throttled_after);
+  note($sformatf("%0d replays and %0d throttled outcomes while the ask waited",
+                 replays_after - replays_before, throttled_after - throttled_before));
+  if (replays_after - replays_before < 32'd2) fail("the throttled ask was not retried by replays");
+
+  // Replays stop once the quote is out
+  step(200);
+  read_counter(CNT_REPLAYS, replays_idle);
+  if (replays_idle != replays_after) begin
+    fail($sformatf("%0d replays on an idle engine", replays_idle - replays_after));
+  end
+  settle(40);
+  check_latest(instrument, "after the retried ask");
+  sb.final_check(cycle);
+endtask
+
 `TMQ_TEST("replay_fill_quiet_book", test_replay_fill_quiet_book)
+`TMQ_TEST("replay_throttled_retry", test_replay_throttled_retry)
 `TMQ_TEST("replay_commit_quiet_book", test_replay_commit_quiet_book)
 `TMQ_TEST("replay_commit_all_half_load", test_replay_commit_all_half_load)
 `TMQ_TEST("r1_prefetch_then_update_then_commit", test_r1_prefetch_then_update_then_commit)
