@@ -1186,8 +1186,44 @@ task automatic test_replay_throttled_retry();
   sb.final_check(cycle);
 endtask
 
+// An instrument with no book since reset is never replayed, whatever sets its bit
+task automatic test_replay_unseen_instrument();
+  record_t            rec;
+  longint             fill_cycle;
+  logic        [31:0] replays_before;
+  logic        [31:0] replays_after;
+  int unsigned        instrument = 95;
+
+  replay_start();
+  read_counter(CNT_REPLAYS, replays_before);
+
+  // Commit and fill before the first book
+  rec = default_record();
+  rec.skew = 32'd40 << 16;
+  configure_one(instrument, rec);
+  u_fill.send(u_fill.make_fill(instrument, SIDE_BID, 40), fill_cycle);
+  step(2 * int'(REPLAY_EPOCH) + 100);
+  if (requests_since(0) != 0) fail("requests for an instrument with no book");
+  read_counter(CNT_REPLAYS, replays_after);
+  if (replays_after != replays_before) begin
+    fail($sformatf("%0d replays of an instrument with no book", replays_after - replays_before));
+  end
+  note("commit and fill without a book: no replay, no request");
+
+  // The first book quotes with the position and record it finds
+  quote_book(instrument, 32'd17000, REQ_NEW, REQ_NEW, "first book", scratch_book);
+  settle(40);
+  read_counter(CNT_REPLAYS, replays_after);
+  if (replays_after != replays_before) begin
+    fail($sformatf("%0d replays after the first book", replays_after - replays_before));
+  end
+  check_latest(instrument, "after the first book");
+  sb.final_check(cycle);
+endtask
+
 `TMQ_TEST("replay_fill_quiet_book", test_replay_fill_quiet_book)
 `TMQ_TEST("replay_throttled_retry", test_replay_throttled_retry)
+`TMQ_TEST("replay_unseen_instrument", test_replay_unseen_instrument)
 `TMQ_TEST("replay_commit_quiet_book", test_replay_commit_quiet_book)
 `TMQ_TEST("replay_commit_all_half_load", test_replay_commit_all_half_load)
 `TMQ_TEST("r1_prefetch_then_update_then_commit", test_r1_prefetch_then_update_then_commit)
