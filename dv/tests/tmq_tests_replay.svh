@@ -11,19 +11,19 @@ localparam longint RELEASE_TO_BEAT = 2;
 localparam int unsigned PICK_WAIT = 80;
 
 // Book stream as the replay tests see it
-bit                 replay_watch = 1'b0;
-bit                 gap_at          [longint];
-book_t              latest_book     [int unsigned];
-longint             latest_cycle    [int unsigned];
+bit                      replay_watch = 1'b0;
+bit                      gap_at                 [longint];
+book_t                   latest_book            [int unsigned];
+longint                  latest_cycle           [int unsigned];
 
 // Filler traffic that keeps the book stream busy on other instruments
-bit                 busy_on = 1'b0;
-int unsigned        busy_first = 960;
-int unsigned        busy_count = 64;
-int unsigned        busy_turn = 0;
+bit                      busy_on = 1'b0;
+int unsigned             busy_first = 960;
+int unsigned             busy_count = 64;
+int unsigned             busy_turn = 0;
 
 // Generation of the last commit, read back from the engine
-logic   [GEN_W-1:0] replay_generation = '0;
+logic        [GEN_W-1:0] replay_generation = '0;
 
 // Record empty book cycles and the latest book of every instrument
 always @(posedge clk) begin
@@ -111,7 +111,8 @@ function automatic void replay_plan(int unsigned instrument, record_t rec, int r
     plan[s] = wanted_kind(latest_book[instrument], rec, side_e'(s));
     model_side(latest_book[instrument], rec, tb_position[instrument], side_e'(s), enable, price,
                quantity);
-    if (plan[s] == REQ_NONE && enable && s == refreshed && u_oe.book_orders[instrument][s].live) begin
+    if (plan[s] == REQ_NONE && enable && s == refreshed &&
+        u_oe.book_orders[instrument][s].live) begin
       plan[s] = REQ_REPLACE;
     end
   end
@@ -120,13 +121,13 @@ endfunction
 // Check the requests of one instrument since a mark against a plan
 task automatic check_plan(input int mark, input int unsigned instrument, input record_t rec,
                           input req_kind_e plan[2], input string what, output longint first_valid);
-  req_log_t    found      [$];
-  int          wanted;
-  int          seen;
-  bit          timed_out;
-  bit          enable;
-  logic [31:0] price;
-  logic [31:0] quantity;
+  req_log_t        found     [$];
+  int              wanted;
+  int              seen;
+  bit              timed_out;
+  bit              enable;
+  logic     [31:0] price;
+  logic     [31:0] quantity;
 
   wanted = int'(plan[0] != REQ_NONE) + int'(plan[1] != REQ_NONE);
   wait_instrument(mark, instrument, wanted, 600, timed_out);
@@ -134,8 +135,9 @@ task automatic check_plan(input int mark, input int unsigned instrument, input r
   instrument_log(mark, instrument, found);
   first_valid = -1;
   if (found.size() != wanted) begin
-    fail($sformatf("%s: %0d requests of instrument %0d, expected %0d", what, found.size(),
-                   instrument, wanted));
+    fail($sformatf(
+         "%s: %0d requests of instrument %0d, expected %0d", what, found.size(), instrument, wanted
+         ));
     dump_requests(mark);
   end
 
@@ -153,17 +155,31 @@ task automatic check_plan(input int mark, input int unsigned instrument, input r
           fail($sformatf("%s: got %s, expected a cancel", what, req_text(found[n].req)));
         end
       end else begin
-        model_side(latest_book[instrument], rec, tb_position[instrument], side_e'(s), enable,
-                   price, quantity);
+        model_side(latest_book[instrument], rec, tb_position[instrument], side_e'(s), enable, price,
+                   quantity);
         expect_request(found[n], plan[s], side_e'(s), instrument, price, quantity, what);
       end
       if (found[n].req.seq_num != latest_book[instrument].seq_num[REQ_SEQ_W-1:0]) begin
-        fail($sformatf("%s: %s carries sequence %0d, the stored book has %0d", what, req_text(
-                       found[n].req), found[n].req.seq_num, latest_book[instrument].seq_num));
+        fail($sformatf(
+             "%s: %s carries sequence %0d, the stored book has %0d",
+             what,
+             req_text(
+                 found[n].req
+             ),
+             found[n].req.seq_num,
+             latest_book[instrument].seq_num
+             ));
       end
       if (found[n].req.generation != replay_generation) begin
-        fail($sformatf("%s: %s carries generation %0d, expected %0d", what, req_text(
-                       found[n].req), found[n].req.generation, replay_generation));
+        fail($sformatf(
+             "%s: %s carries generation %0d, expected %0d",
+             what,
+             req_text(
+                 found[n].req
+             ),
+             found[n].req.generation,
+             replay_generation
+             ));
       end
     end
     if (plan[s] == REQ_NONE && seen > 0) begin
@@ -182,8 +198,8 @@ endtask
 task automatic replay_quote_all(input int unsigned instruments[$], input record_t rec);
   configure(instruments, rec);
   foreach (instruments[n]) begin
-    quote_book(instruments[n], 32'd9000 + 32'(instruments[n] * 20), REQ_NEW, REQ_NEW,
-               $sformatf("first update of %0d", instruments[n]), scratch_book);
+    quote_book(instruments[n], 32'd9000 + 32'(instruments[n] * 20), REQ_NEW, REQ_NEW, $sformatf(
+               "first update of %0d", instruments[n]), scratch_book);
   end
   settle(40);
 endtask
@@ -193,8 +209,8 @@ task automatic fill_resting(input int unsigned instrument, input side_e side,
                             input int unsigned quantity, output longint fill_cycle);
   int filled;
   filled = u_oe.fill_order(instrument, side, quantity);
-  if (filled == 0) fail($sformatf("no resting %s order on instrument %0d", side_name(side),
-                                  instrument));
+  if (filled == 0)
+    fail($sformatf("no resting %s order on instrument %0d", side_name(side), instrument));
   u_fill.send(u_fill.make_fill(instrument, side, (side == SIDE_BID) ? filled : -filled),
               fill_cycle);
 endtask
@@ -205,8 +221,13 @@ task automatic expect_replays(input logic [31:0] replays_before, input int unsig
   logic [31:0] replays_after;
   read_counter(CNT_REPLAYS, replays_after);
   if (replays_after - replays_before < 32'(low) || replays_after - replays_before > 32'(high)) begin
-    fail($sformatf("%s: %0d replays entered around the empty cycle, expected %0d to %0d", what,
-                   replays_after - replays_before, low, high));
+    fail($sformatf(
+         "%s: %0d replays entered around the empty cycle, expected %0d to %0d",
+         what,
+         replays_after - replays_before,
+         low,
+         high
+         ));
   end
 endtask
 
@@ -245,8 +266,9 @@ task automatic gap_beside(input book_t book, input int offset, output longint ga
   beat_cycle = latest_cycle[instrument];
   if (!gap_at.exists(gap_cycle)) fail($sformatf("cycle %0d was meant to be empty", gap_cycle));
   if (gap_cycle - beat_cycle != longint'(offset)) begin
-    fail($sformatf("empty cycle %0d is not %0d cycles from the update in %0d", gap_cycle, offset,
-                   beat_cycle));
+    fail($sformatf(
+         "empty cycle %0d is not %0d cycles from the update in %0d", gap_cycle, offset, beat_cycle
+         ));
   end
   step(4);
 endtask
@@ -282,9 +304,10 @@ function automatic void check_entries(int first, int last, string what, ref int 
   foreach (book_log[n]) begin
     int unsigned instrument;
     instrument = int'(book_log[n].book.instrument);
-    if (previous_key.exists(instrument)) next_cycle_of[previous_key[instrument]] = book_log[n].cycle;
-    previous_key[instrument] = update_key(book_log[n].book.instrument,
-                                          book_log[n].book.seq_num[REQ_SEQ_W-1:0]);
+    if (previous_key.exists(instrument))
+      next_cycle_of[previous_key[instrument]] = book_log[n].cycle;
+    previous_key[instrument] =
+        update_key(book_log[n].book.instrument, book_log[n].book.seq_num[REQ_SEQ_W-1:0]);
   end
 
   failures = 0;
@@ -313,8 +336,14 @@ function automatic void check_entries(int first, int last, string what, ref int 
     end
     if (entry_cycle < 0) begin
       if (failures++ < 10) begin
-        fail($sformatf("%s: %s valid %0d cycles after its book with no empty book cycle 23 or 24 cycles before it",
-                       what, req_text(request), valid_cycle - book_cycle));
+        fail($sformatf(
+             "%s: %s valid %0d cycles after its book, with no empty cycle to enter in",
+             what,
+             req_text(
+                 request
+             ),
+             valid_cycle - book_cycle
+             ));
       end
       continue;
     end
@@ -322,10 +351,18 @@ function automatic void check_entries(int first, int last, string what, ref int 
     if (valid_cycle - entry_cycle > worst_replay) worst_replay = valid_cycle - entry_cycle;
 
     // A newer book accepted before the entry makes the replay stale
-    if (next_cycle_of.exists(key) && next_cycle_of[key] < valid_cycle - longint'(LATENCY_LIMIT)) begin
+    if (next_cycle_of.exists(
+            key
+        ) && next_cycle_of[key] < valid_cycle - longint'(LATENCY_LIMIT)) begin
       if (failures++ < 10) begin
-        fail($sformatf("%s: %s ran on a stale record, a newer book was accepted %0d cycles before its beat",
-                       what, req_text(request), valid_cycle - next_cycle_of[key]));
+        fail($sformatf(
+             "%s: %s ran on a stale record, a newer book was accepted %0d cycles before its beat",
+             what,
+             req_text(
+                 request
+             ),
+             valid_cycle - next_cycle_of[key]
+             ));
       end
     end
   end
@@ -334,9 +371,9 @@ endfunction
 
 // Fill on a quiet book: a replay requotes from the new position
 task automatic test_replay_fill_quiet_book();
-  int unsigned instruments[$] = '{40, 100, 700, 1000};
+  int unsigned instruments [$] = '{40, 100, 700, 1000};
   record_t     rec;
-  req_kind_e   plan       [2];
+  req_kind_e   plan        [2];
   longint      fill_cycle;
   longint      first_valid;
   longint      best;
@@ -362,8 +399,14 @@ task automatic test_replay_fill_quiet_book();
       check_plan(mark, instruments[n], rec, plan, $sformatf(
                  "%s fill on instrument %0d", side_name(side), instruments[n]), first_valid);
       if (first_valid >= 0) begin
-        note($sformatf("instrument %0d %s fill: first request beat %0d cycles after the fill",
-                       instruments[n], side_name(side), first_valid - fill_cycle));
+        note($sformatf(
+             "instrument %0d %s fill: first request beat %0d cycles after the fill",
+             instruments[n],
+             side_name(
+                 side
+             ),
+             first_valid - fill_cycle
+             ));
         if (first_valid - fill_cycle < best) best = first_valid - fill_cycle;
         if (first_valid - fill_cycle > worst) worst = first_valid - fill_cycle;
       end
@@ -378,7 +421,7 @@ endtask
 // Commits on a quiet book: mode off, then bid-only, then new bands
 task automatic test_replay_commit_quiet_book();
   record_t            rec;
-  req_kind_e          plan        [2];
+  req_kind_e          plan            [2];
   longint             commit_cycle;
   longint             first_valid;
   int                 mark;
@@ -399,12 +442,12 @@ task automatic test_replay_commit_quiet_book();
       1: rec.mode = MODE_BID_ONLY;
       default: begin
         // Pick a tick for the upper band that moves the live bid
-        rec.band_count = 3'd2;
+        rec.band_count   = 3'd2;
         rec.band_edge[0] = 32'd12000;
         for (int shift = 2; shift < 6; shift++) begin
           rec.tick[1] = 32'd1 << shift;
-          model_side(latest_book[instrument], rec, tb_position[instrument], SIDE_BID, enable,
-                     price, quantity);
+          model_side(latest_book[instrument], rec, tb_position[instrument], SIDE_BID, enable, price,
+                     quantity);
           if (price != u_oe.book_orders[instrument][SIDE_BID].price) break;
         end
       end
@@ -414,11 +457,16 @@ task automatic test_replay_commit_quiet_book();
     mark = u_sink.log.size();
     commit_read(commit_cycle);
     check_plan(mark, instrument, rec, plan, $sformatf("commit %0d", change), first_valid);
-    if (plan[0] == REQ_NONE && plan[1] == REQ_NONE) fail($sformatf("commit %0d changes nothing",
-                                                                   change));
+    if (plan[0] == REQ_NONE && plan[1] == REQ_NONE)
+      fail($sformatf("commit %0d changes nothing", change));
     if (first_valid >= 0) begin
-      note($sformatf("commit %0d (%0d bid, %0d ask): first request beat %0d cycles after the commit",
-                     change, plan[0], plan[1], first_valid - commit_cycle));
+      note($sformatf(
+           "commit %0d (%0d bid, %0d ask): first request beat %0d cycles after the commit",
+           change,
+           plan[0],
+           plan[1],
+           first_valid - commit_cycle
+           ));
     end
     settle(40);
     check_latest(instrument, $sformatf("after commit %0d", change));
@@ -428,7 +476,7 @@ endtask
 
 // Commit of every instrument with the book stream at half load
 task automatic test_replay_commit_all_half_load();
-  int unsigned        instruments  [$];
+  int unsigned        instruments      [$];
   record_t            rec;
   longint             commit_cycle;
   longint             last_new;
@@ -502,8 +550,9 @@ task automatic test_replay_commit_all_half_load();
     if (u_sink.log[n].req.kind != REQ_NEW) continue;
     if (u_sink.log[n].valid_cycle > last_new) last_new = u_sink.log[n].valid_cycle;
     key = update_key(u_sink.log[n].req.instrument, u_sink.log[n].req.seq_num);
-    if (book_cycle_of.exists(key) &&
-        u_sink.log[n].valid_cycle - book_cycle_of[key] > longint'(LATENCY_LIMIT)) begin
+    if (book_cycle_of.exists(
+            key
+        ) && u_sink.log[n].valid_cycle - book_cycle_of[key] > longint'(LATENCY_LIMIT)) begin
       quoted_by_replay++;
     end
   end
@@ -513,16 +562,25 @@ task automatic test_replay_commit_all_half_load();
   worst_direct = -1;
   worst_replay = -1;
   check_entries(mark, u_sink.log.size(), "half load", replayed, worst_direct, worst_replay);
-  note($sformatf("%0d requests since the commit, %0d of them from replays (%0d news)",
-                 requests_since(mark), replayed, quoted_by_replay));
-  note($sformatf("replays counted %0d, last new %0d cycles after the commit",
-                 replays_after - replays_before, last_new - commit_cycle));
-  note($sformatf("worst latency %0d cycles from a book, %0d from a replay entry", worst_direct,
-                 worst_replay));
+  note($sformatf(
+       "%0d requests since the commit, %0d of them from replays (%0d news)",
+       requests_since(
+           mark
+       ),
+       replayed,
+       quoted_by_replay
+       ));
+  note($sformatf(
+       "replays counted %0d, last new %0d cycles after the commit",
+       replays_after - replays_before,
+       last_new - commit_cycle
+       ));
+  note($sformatf(
+       "worst latency %0d cycles from a book, %0d from a replay entry", worst_direct, worst_replay
+       ));
   if (replays_after - replays_before < 32'(quoted_by_replay / 2)) begin
     fail("fewer replays counted than instruments quoted by a replay");
   end
-  watch_book_ready = 1'b0;
   check_outcome_sum();
   sb.final_check(cycle);
 endtask
@@ -532,7 +590,7 @@ task automatic test_r1_prefetch_then_update_then_commit();
   record_t            rec;
   record_t            rec_off;
   book_t              book_next;
-  req_log_t           found            [$];
+  req_log_t           found           [$];
   longint             fill_cycle;
   longint             update_cycle;
   longint             commit_cycle;
@@ -574,8 +632,13 @@ task automatic test_r1_prefetch_then_update_then_commit();
   commit_read(commit_cycle);
   step(30);
   busy_stop(stop_cycle);
-  note($sformatf("fill %0d, update %0d, commit %0d, stream quiet from %0d", fill_cycle,
-                 update_cycle, commit_cycle, stop_cycle));
+  note($sformatf(
+       "fill %0d, update %0d, commit %0d, stream quiet from %0d",
+       fill_cycle,
+       update_cycle,
+       commit_cycle,
+       stop_cycle
+       ));
 
   // Both live sides are cancelled by the replay of the newer book
   wait_instrument(mark, instrument, 2, 200, timed_out);
@@ -588,25 +651,35 @@ task automatic test_r1_prefetch_then_update_then_commit();
       continue;
     end
     cancels++;
-    note($sformatf("%s cancel %0d cycles after the commit, %0d after the stream went quiet",
-                   side_name(found[n].req.side), found[n].valid_cycle - commit_cycle,
-                   found[n].valid_cycle - stop_cycle));
+    note($sformatf(
+         "%s cancel %0d cycles after the commit, %0d after the stream went quiet",
+         side_name(
+             found[n].req.side
+         ),
+         found[n].valid_cycle - commit_cycle,
+         found[n].valid_cycle - stop_cycle
+         ));
     if (found[n].req.seq_num != book_next.seq_num[REQ_SEQ_W-1:0]) begin
-      fail($sformatf("cancel carries sequence %0d, not the newer book's %0d", found[n].req.seq_num,
-                     book_next.seq_num));
+      fail($sformatf(
+           "cancel carries sequence %0d, not the newer book's %0d",
+           found[n].req.seq_num,
+           book_next.seq_num
+           ));
     end
     if (found[n].valid_cycle - commit_cycle >= REPLAY_EPOCH) begin
       fail("cancel too late to come from the replay");
     end
   end
-  if (cancels != 2) fail($sformatf("%0d cancels after the commit to mode off, expected 2",
-                                   cancels));
+  if (cancels != 2)
+    fail($sformatf("%0d cancels after the commit to mode off, expected 2", cancels));
   read_counter(CNT_STARVED, starved_after);
   read_counter(CNT_REPLAY_DROPPED, dropped_after);
   if (starved_after != starved_before) fail("the instrument was marked starved");
   if (dropped_after != dropped_before) begin
-    fail($sformatf("%0d replays dropped, the held prefetch should have been discarded",
-                   dropped_after - dropped_before));
+    fail($sformatf(
+         "%0d replays dropped, the held prefetch should have been discarded",
+         dropped_after - dropped_before
+         ));
   end
   settle(40);
   check_latest(instrument, "after the commit to mode off");
@@ -618,7 +691,7 @@ endtask
 task automatic expect_starved_cancels(input int mark, input int unsigned instrument,
                                       input longint set_cycle, input string what,
                                       output longint worst);
-  req_log_t found[$];
+  req_log_t found     [$];
   bit       timed_out;
   wait_instrument(mark, instrument, 2, int'(STARVE_BOUND) + 200, timed_out);
   step(20);
@@ -632,20 +705,24 @@ task automatic expect_starved_cancels(input int mark, input int unsigned instrum
     longint waited;
     waited = found[n].valid_cycle - set_cycle;
     if (waited > worst) worst = waited;
-    note($sformatf("%s: %s %0d cycles after the replay bit was set", what, req_text(found[n].req),
-                   waited));
+    note($sformatf(
+         "%s: %s %0d cycles after the replay bit was set", what, req_text(found[n].req), waited));
     if (found[n].req.kind != REQ_CANCEL) fail($sformatf("%s: expected a cancel", what));
     if (found[n].req.seq_num != 0 || found[n].req.generation != replay_generation) begin
-      fail($sformatf("%s: a scanner cancel carries sequence 0 and generation %0d", what,
-                     replay_generation));
+      fail($sformatf(
+           "%s: a scanner cancel carries sequence 0 and generation %0d", what, replay_generation));
     end
     if (waited > STARVE_BOUND + RELEASE_TO_BEAT) begin
-      fail($sformatf("%s: cancel %0d cycles after the replay bit, bound %0d", what, waited,
-                     STARVE_BOUND));
+      fail($sformatf(
+           "%s: cancel %0d cycles after the replay bit, bound %0d", what, waited, STARVE_BOUND));
     end
     if (waited < REPLAY_EPOCH) begin
-      fail($sformatf("%s: cancel %0d cycles after the replay bit, before one epoch of %0d", what,
-                     waited, REPLAY_EPOCH));
+      fail($sformatf(
+           "%s: cancel %0d cycles after the replay bit, before one epoch of %0d",
+           what,
+           waited,
+           REPLAY_EPOCH
+           ));
     end
   end
 endtask
@@ -655,8 +732,8 @@ task automatic test_r2_starved_replay_cancels();
   record_t            rec;
   record_t            rec_off;
   book_t              book_next;
-  req_kind_e          plan           [2];
-  req_log_t           found          [$];
+  req_kind_e          plan            [2];
+  req_log_t           found           [$];
   longint             commit_cycle;
   longint             fill_cycle;
   longint             stop_cycle;
@@ -751,14 +828,20 @@ task automatic test_r2_starved_replay_cancels();
   instrument_log(mark, instrument, found);
   worst_ack = -1;
   if (found.size() != 2) begin
-    fail($sformatf("%0d requests after the acks of a starved instrument, expected 2 cancels",
-                   found.size()));
+    fail($sformatf(
+         "%0d requests after the acks of a starved instrument, expected 2 cancels", found.size()));
     dump_requests(mark);
   end
   foreach (found[n]) begin
-    note($sformatf("ack path: %s %0d cycles after the acks were released", req_text(found[n].req),
-                   found[n].valid_cycle - release_cycle));
-    if (found[n].valid_cycle - release_cycle > worst_ack) worst_ack = found[n].valid_cycle - release_cycle;
+    note($sformatf(
+         "ack path: %s %0d cycles after the acks were released",
+         req_text(
+             found[n].req
+         ),
+         found[n].valid_cycle - release_cycle
+         ));
+    if (found[n].valid_cycle - release_cycle > worst_ack)
+      worst_ack = found[n].valid_cycle - release_cycle;
     if (found[n].req.kind != REQ_CANCEL || found[n].req.seq_num != 0) begin
       fail("expected a cancel with sequence 0 from the ack path");
     end
@@ -787,12 +870,14 @@ task automatic test_r2_starved_replay_cancels();
 
   // Quiet stream: the replay that was starved enters and quotes again
   replay_plan(instrument, rec, -1, plan);
-  if (plan[0] != REQ_NEW || plan[1] != REQ_NEW) fail("quotes still resting after the starved cancels");
+  if (plan[0] != REQ_NEW || plan[1] != REQ_NEW)
+    fail("quotes still resting after the starved cancels");
   mark = u_sink.log.size();
   busy_stop(stop_cycle);
   check_plan(mark, instrument, rec, plan, "replay once the stream is quiet", first_valid);
   if (first_valid >= 0) begin
-    note($sformatf("replay quotes %0d cycles after the stream went quiet", first_valid - stop_cycle));
+    note($sformatf("replay quotes %0d cycles after the stream went quiet", first_valid - stop_cycle
+         ));
   end
 
   $display("STARVED_CANCEL worst %0d cycles after a commit, %0d after a fill (bound %0d)",
@@ -842,7 +927,7 @@ task automatic test_replay_update_adjacent();
     instrument = instruments[o];
     read_counter(CNT_REPLAY_DROPPED, dropped_before);
     book_old = latest_book[instrument];
-    busy_on = 1'b1;
+    busy_on  = 1'b1;
     step(10);
     fill_resting(instrument, SIDE_BID, 30, fill_cycle);
     step(PICK_WAIT);
@@ -850,8 +935,9 @@ task automatic test_replay_update_adjacent();
     book_next = make_book(instrument, u_book.take_sequence(instrument), SHAPE_NORMAL,
                           book_old.bid[0].price + 32'd9);
     gap_beside(book_next, offsets[o], gap_cycle, beat_cycle, replays_before);
-    note($sformatf("instrument %0d: update in cycle %0d, empty cycle %0d", instrument, beat_cycle,
-                   gap_cycle));
+    note($sformatf(
+         "instrument %0d: update in cycle %0d, empty cycle %0d", instrument, beat_cycle, gap_cycle
+         ));
 
     // A held record is discarded when the update writes the book store, three cycles on
     if (offsets[o] <= 3) expect_replays(replays_before, 1, 1, $sformatf("offset %0d", offsets[o]));
@@ -867,19 +953,27 @@ task automatic test_replay_update_adjacent();
     foreach (found[n]) begin
       if (found[n].req.seq_num != book_old.seq_num[REQ_SEQ_W-1:0]) continue;
       replay_beats++;
-      if (offsets[o] > 0) fail($sformatf("replay on the replaced book: %s", req_text(found[n].req)));
+      if (offsets[o] > 0)
+        fail($sformatf("replay on the replaced book: %s", req_text(found[n].req)));
       else if (found[n].valid_cycle - gap_cycle > longint'(LATENCY_LIMIT)) begin
         fail($sformatf("replay request %0d cycles after its entry", found[n].valid_cycle - gap_cycle
-                       ));
+             ));
       end
     end
-    note($sformatf("replay %0d cycles from the update: %0d dropped, %0d requests from it",
-                   offsets[o], dropped_after - dropped_before, replay_beats));
+    note($sformatf(
+         "replay %0d cycles from the update: %0d dropped, %0d requests from it",
+         offsets[o],
+         dropped_after - dropped_before,
+         replay_beats
+         ));
     if (offsets[o] < 0 && replay_beats == 0) fail("no request from the replay in the empty cycle");
     if (dropped_after - dropped_before != ((offsets[o] >= 1 && offsets[o] <= 3) ? 32'd1 : 32'd0))
     begin
-      fail($sformatf("replay %0d cycles from the update: %0d replays dropped", offsets[o],
-                     dropped_after - dropped_before));
+      fail($sformatf(
+           "replay %0d cycles from the update: %0d replays dropped",
+           offsets[o],
+           dropped_after - dropped_before
+           ));
     end
     check_latest(instrument, $sformatf("replay %0d cycles from the update", offsets[o]));
   end
@@ -888,7 +982,7 @@ task automatic test_replay_update_adjacent();
   read_counter(CNT_REPLAY_DROPPED, dropped_before);
   read_counter(CNT_STALE, stale_before);
   book_old = latest_book[instruments[6]];
-  busy_on = 1'b1;
+  busy_on  = 1'b1;
   step(10);
   fill_resting(instruments[6], SIDE_BID, 30, fill_cycle);
   step(PICK_WAIT);
@@ -905,13 +999,17 @@ task automatic test_replay_update_adjacent();
   foreach (found[n]) begin
     if (found[n].valid_cycle - gap_cycle <= longint'(LATENCY_LIMIT)) replay_beats++;
   end
-  note($sformatf("replay behind a duplicate update: %0d dropped, %0d requests from it",
-                 dropped_after - dropped_before, replay_beats));
+  note($sformatf(
+       "replay behind a duplicate update: %0d dropped, %0d requests from it",
+       dropped_after - dropped_before,
+       replay_beats
+       ));
   if (dropped_after != dropped_before) fail("the replay behind a duplicate update was dropped");
   if (replay_beats == 0) fail("no request from the replay behind a duplicate update");
   if (stale_after - stale_before != 32'd1) begin
-    fail($sformatf("out_stale moved by %0d, expected 1 for the duplicate update",
-                   stale_after - stale_before));
+    fail($sformatf(
+         "out_stale moved by %0d, expected 1 for the duplicate update", stale_after - stale_before
+         ));
   end
   check_latest(instruments[6], "replay behind a duplicate update");
 
@@ -930,8 +1028,12 @@ task automatic test_replay_update_adjacent();
   fill_resting(instruments[5], SIDE_BID, 30, fill_cycle);
   step(4);
   expect_replays(replays_before, 1, 1, "replay before the fill");
-  note($sformatf("instrument %0d: replay in cycle %0d, fill in cycle %0d", instruments[5],
-                 gap_cycle, fill_cycle));
+  note($sformatf(
+       "instrument %0d: replay in cycle %0d, fill in cycle %0d",
+       instruments[5],
+       gap_cycle,
+       fill_cycle
+       ));
   if (fill_cycle - gap_cycle < 1 || fill_cycle - gap_cycle > 19) begin
     fail("the fill is outside the replay's recent-fill window");
   end
@@ -943,7 +1045,8 @@ task automatic test_replay_update_adjacent();
   // The replay sends no quote, and the one behind the fill requotes
   instrument_log(mark, instruments[5], found);
   foreach (found[n]) begin
-    if (found[n].req.kind != REQ_CANCEL && found[n].valid_cycle - gap_cycle <= longint'(LATENCY_LIMIT)) begin
+    if (found[n].req.kind != REQ_CANCEL &&
+        found[n].valid_cycle - gap_cycle <= longint'(LATENCY_LIMIT)) begin
       fail($sformatf("replay that met a fill sent %s", req_text(found[n].req)));
     end
   end
@@ -954,13 +1057,13 @@ endtask
 
 // One update per cycle with fills, first with gaps in the stream and then without
 task automatic test_replay_throughput_with_fills();
-  int unsigned        instruments     [$];
+  int unsigned        instruments   [$];
   record_t            rec;
-  longint             phase_cycle     [3];
-  longint             phase_accepted  [3];
-  logic        [31:0] phase_replays   [3];
-  int                 phase_mark      [4];
-  string              phase_name      [3] = '{"with gaps", "without gaps", "after the stream"};
+  longint             phase_cycle   [3];
+  longint             phase_accepted[3];
+  logic        [31:0] phase_replays [3];
+  int                 phase_mark    [4];
+  string              phase_name    [3] = '{"with gaps", "without gaps", "after the stream"};
   int                 replayed;
   longint             worst_direct;
   longint             worst_replay;
@@ -1016,17 +1119,18 @@ task automatic test_replay_throughput_with_fills();
     replayed = 0;
     worst_direct = -1;
     worst_replay = -1;
-    check_entries(phase_mark[phase], phase_mark[phase+1], phase_name[phase], replayed,
-                  worst_direct, worst_replay);
-    $display("REPLAY_TRAFFIC %s: %0d requests, worst latency %0d cycles from a book, %0d from a replay entry (%0d replay requests)",
-             phase_name[phase], phase_mark[phase+1] - phase_mark[phase], worst_direct,
-             worst_replay, replayed);
+    check_entries(phase_mark[phase], phase_mark[phase+1], phase_name[phase], replayed, worst_direct,
+                  worst_replay);
+    $display(
+        "REPLAY_TRAFFIC %s: %0d requests, worst latency %0d from a book, %0d from a replay (%0d)",
+        phase_name[phase], phase_mark[phase+1] - phase_mark[phase], worst_direct, worst_replay,
+        replayed);
     if (worst_direct > longint'(LATENCY_LIMIT) || worst_replay > longint'(LATENCY_LIMIT)) begin
       fail($sformatf("latency above %0d cycles", LATENCY_LIMIT));
     end
     if (phase == 2) continue;
     updates = phase_accepted[phase+1] - phase_accepted[phase];
-    cycles = phase_cycle[phase+1] - phase_cycle[phase];
+    cycles  = phase_cycle[phase+1] - phase_cycle[phase];
     $display("REPLAY_TRAFFIC %s: %0d updates in %0d cycles, %0d replays counted",
              phase_name[phase], updates, cycles, phase_replays[phase+1] - phase_replays[phase]);
     if (phase == 1 && updates + 4 < cycles) fail("the book stream fell below one update per cycle");
@@ -1044,8 +1148,8 @@ endtask
 task automatic test_replay_counters();
   record_t            rec;
   book_t              book_next;
-  logic        [31:0] counts_before           [COUNTERS];
-  logic        [31:0] counts_after            [COUNTERS];
+  logic        [31:0] counts_before  [COUNTERS];
+  logic        [31:0] counts_after   [COUNTERS];
   longint             fill_cycle;
   longint             commit_cycle;
   longint             gap_cycle;
@@ -1053,8 +1157,8 @@ task automatic test_replay_counters();
   longint             stop_cycle;
   logic        [31:0] outcomes;
   logic        [31:0] replays_before;
-  int unsigned        instruments      [$] = '{80, 81};
-  int                 expected         [COUNTERS];
+  int unsigned        instruments    [       $] = '{80, 81};
+  int                 expected       [COUNTERS];
 
   replay_start();
   rec = default_record();
@@ -1078,8 +1182,8 @@ task automatic test_replay_counters();
   step(10);
   fill_resting(81, SIDE_ASK, 30, fill_cycle);
   step(PICK_WAIT);
-  book_next = make_book(81, u_book.take_sequence(81), SHAPE_NORMAL,
-                        latest_book[81].bid[0].price + 32'd7);
+  book_next =
+      make_book(81, u_book.take_sequence(81), SHAPE_NORMAL, latest_book[81].bid[0].price + 32'd7);
   gap_beside(book_next, 1, gap_cycle, beat_cycle, replays_before);
   expect_replays(replays_before, 1, 1, "replay behind the update");
   step(40);
@@ -1098,16 +1202,24 @@ task automatic test_replay_counters();
   for (int c = 0; c < int'(COUNTERS); c++) begin
     note($sformatf("%s moved by %0d", COUNTER_NAMES[c], counts_after[c] - counts_before[c]));
     if (expected[c] >= 0 && counts_after[c] - counts_before[c] != 32'(expected[c])) begin
-      fail($sformatf("%s moved by %0d, expected %0d", COUNTER_NAMES[c], counts_after[c] - counts_before[c],
-                     expected[c]));
+      fail($sformatf(
+           "%s moved by %0d, expected %0d",
+           COUNTER_NAMES[c],
+           counts_after[c] - counts_before[c],
+           expected[c]
+           ));
     end
   end
 
   // Outcomes cover updates and replays
   outcomes = '0;
   for (int c = CNT_OUTCOME_FIRST; c <= CNT_OUTCOME_LAST; c++) outcomes += counts_after[c];
-  note($sformatf("outcomes %0d, accepted %0d, replays %0d", outcomes, counts_after[CNT_ACCEPTED],
-                 counts_after[CNT_REPLAYS]));
+  note($sformatf(
+       "outcomes %0d, accepted %0d, replays %0d",
+       outcomes,
+       counts_after[CNT_ACCEPTED],
+       counts_after[CNT_REPLAYS]
+       ));
   if (outcomes != counts_after[CNT_ACCEPTED] + counts_after[CNT_REPLAYS]) begin
     fail("the outcome sum differs from accepted plus replays");
   end
@@ -1120,7 +1232,7 @@ endtask
 task automatic test_replay_throttled_retry();
   record_t            rec;
   book_t              book;
-  req_log_t           found          [$];
+  req_log_t           found            [$];
   longint             update_cycle;
   longint             earliest;
   longint             ask_valid;
@@ -1156,7 +1268,8 @@ task automatic test_replay_throttled_retry();
   ask_valid = -1;
   foreach (found[n]) begin
     if (found[n].req.side == SIDE_ASK) ask_valid = found[n].valid_cycle;
-    if (found[n].req.side == SIDE_BID && found[n].valid_cycle - update_cycle > longint'(LATENCY_LIMIT))
+    if (found[n].req.side == SIDE_BID &&
+        found[n].valid_cycle - update_cycle > longint'(LATENCY_LIMIT))
     begin
       fail("the bid did not go with its update");
     end
@@ -1165,14 +1278,20 @@ task automatic test_replay_throttled_retry();
   // The bucket is full again 2^token_shift cycles after the bid's resolution
   earliest = update_cycle + longint'(STAGE_RESOLVE) + (64'd1 << rec.token_shift) + 2;
   if (ask_valid >= 0) begin
-    note($sformatf("ask new %0d cycles after its update, %0d after the token was due",
-                   ask_valid - update_cycle, ask_valid - earliest));
+    note($sformatf(
+         "ask new %0d cycles after its update, %0d after the token was due",
+         ask_valid - update_cycle,
+         ask_valid - earliest
+         ));
     if (ask_valid < earliest) fail("the ask went before its token was available");
   end
   read_counter(CNT_REPLAYS, replays_after);
   read_counter(CNT_THROTTLED, throttled_after);
-  note($sformatf("%0d replays and %0d throttled outcomes while the ask waited",
-                 replays_after - replays_before, throttled_after - throttled_before));
+  note($sformatf(
+       "%0d replays and %0d throttled outcomes while the ask waited",
+       replays_after - replays_before,
+       throttled_after - throttled_before
+       ));
   if (replays_after - replays_before < 32'd2) fail("the throttled ask was not retried by replays");
 
   // Replays stop once the quote is out
