@@ -22,6 +22,9 @@ int unsigned             busy_first = 960;
 int unsigned             busy_count = 64;
 int unsigned             busy_turn = 0;
 
+// First cycle of the window in which a test expects one empty book cycle
+longint                  replay_window = 0;
+
 // Generation of the last commit, read back from the engine
 logic        [GEN_W-1:0] replay_generation = '0;
 
@@ -215,11 +218,24 @@ task automatic fill_resting(input int unsigned instrument, input side_e side,
               fill_cycle);
 endtask
 
-// Check the number of replays that entered around an empty cycle
+// Empty book cycles from a cycle on
+function automatic int gaps_since(longint first);
+  int count;
+  count = 0;
+  for (longint c = first; c <= clock_count; c++) if (gap_at.exists(c)) count++;
+  return count;
+endfunction
+
+// Check the number of replays that entered around an empty cycle, the only one since the window
+// began
 task automatic expect_replays(input logic [31:0] replays_before, input int unsigned low,
                               input int unsigned high, input string what);
   logic [31:0] replays_after;
   read_counter(CNT_REPLAYS, replays_after);
+  if (gaps_since(replay_window) != 1) begin
+    fail($sformatf(
+         "%s: %0d empty book cycles where one was arranged", what, gaps_since(replay_window)));
+  end
   if (replays_after - replays_before < 32'(low) || replays_after - replays_before > 32'(high)) begin
     fail($sformatf(
          "%s: %0d replays entered around the empty cycle, expected %0d to %0d",
@@ -239,6 +255,7 @@ task automatic gap_beside(input book_t book, input int offset, output longint ga
   int unsigned waited;
   int unsigned instrument;
   instrument = int'(book.instrument);
+  replay_window = clock_count;
   read_counter(CNT_REPLAYS, replays_before);
   u_book.push(book);
   waited = 0;
@@ -276,6 +293,7 @@ endtask
 // Leave one cycle of a busy stream empty for the replay held in ingress; returns that cycle and
 // the replay count before it
 task automatic gap_now(output longint gap_cycle, output logic [31:0] replays_before);
+  replay_window = clock_count;
   read_counter(CNT_REPLAYS, replays_before);
   u_book.idle_permille = 1000;
   step();
@@ -910,7 +928,8 @@ task automatic test_replay_update_adjacent();
   logic        [31:0] position_before;
   logic        [31:0] position_after;
   logic        [31:0] replays_before;
-  int unsigned        instruments     [$] = '{70, 71, 72, 73, 74, 75, 76};
+  int unsigned        instruments     [$] = '{70, 71, 72, 73, 74, 75, 76, 77};
+  logic        [31:0] replays_after;
   logic        [31:0] stale_before;
   logic        [31:0] stale_after;
   int                 offsets         [5] = '{-1, 1, 2, 3, 4};
@@ -1012,6 +1031,41 @@ task automatic test_replay_update_adjacent();
          ));
   end
   check_latest(instruments[6], "replay behind a duplicate update");
+
+  // Replay entering in the cycle in which a fill sets the bit, which survives the entry
+  rec_wide = rec;
+  rec_wide.half_spread = 32'd4 << 16;
+  u_axi.stage(instruments[7], rec_wide);
+  busy_on = 1'b1;
+  step(10);
+  commit_read(commit_cycle);
+  step(PICK_WAIT);
+  mark = u_sink.log.size();
+  replay_window = clock_count;
+  read_counter(CNT_REPLAYS, replays_before);
+  fill_resting(instruments[7], SIDE_BID, 30, fill_cycle);
+  u_book.idle_permille = 1000;
+  step();
+  gap_cycle = clock_count;
+  u_book.idle_permille = 0;
+  step(5);
+  note($sformatf(
+       "instrument %0d: fill in cycle %0d, replay in cycle %0d",
+       instruments[7],
+       fill_cycle,
+       gap_cycle
+       ));
+  if (gap_cycle - fill_cycle != 2) fail("the replay did not enter two cycles after the fill");
+  expect_replays(replays_before, 1, 1, "replay as the fill sets the bit");
+  step(40);
+  busy_stop(stop_cycle);
+  settle(60);
+  read_counter(CNT_REPLAYS, replays_after);
+  note($sformatf(
+       "replay as the fill sets the bit: %0d replays in all", replays_after - replays_before));
+  if (replays_after - replays_before < 32'd2)
+    fail("the fill's replay bit did not survive the entry");
+  check_latest(instruments[7], "replay as the fill sets the bit");
 
   // Replay entering 1 to 19 cycles before a fill of its instrument
   rec_wide = rec;
@@ -1340,8 +1394,69 @@ task automatic test_replay_unseen_instrument();
   sb.final_check(cycle);
 endtask
 
+// Commit meeting an update of a quiet instrument a few cycles either side
+task automatic test_replay_commit_meets_update();
+  record_t            rec;
+  book_t              book;
+  longint             commit_cycle;
+  longint             update_cycle;
+  longint             offset;
+  logic        [31:0] replays_before;
+  logic        [31:0] replays_after;
+  bit                 covered         [longint];
+  int unsigned        instrument = 85;
+
+  replay_start();
+  rec = default_record();
+  rec.skew = 32'd40 << 16;
+  configure_one(instrument, rec);
+  quote_book(instrument, 32'd18000, REQ_NEW, REQ_NEW, "first update", scratch_book);
+  settle(40);
+
+  for (int k = 0; k < 10; k++) begin
+    // Stage a new spread, then send the update and the commit a few cycles apart
+    rec.half_spread = (k % 2 == 0) ? 32'd3 << 16 : 32'd2 << 16;
+    u_axi.stage(instrument, rec);
+    read_counter(CNT_REPLAYS, replays_before);
+    book = make_book(instrument, u_book.take_sequence(instrument), SHAPE_NORMAL,
+                     32'd18000 + 32'(k * 3));
+    fork
+      begin
+        step(k);
+        u_book.send(book, update_cycle);
+      end
+      begin
+        step(5);
+        commit_read(commit_cycle);
+      end
+    join
+    settle(60);
+    read_counter(CNT_REPLAYS, replays_after);
+    offset = update_cycle - commit_cycle;
+    covered[offset] = 1'b1;
+    note($sformatf(
+         "update in c%s%0d: %0d replays",
+         (offset < 0) ? "" : "+",
+         offset,
+         replays_after - replays_before
+         ));
+
+    // The bits set at the end of c+1 survive an entry up to c+1
+    if (offset <= 1 && replays_after == replays_before) begin
+      fail($sformatf(
+           "no replay after a commit met by an update in c%s%0d", (offset < 0) ? "" : "+", offset));
+    end
+    check_latest(instrument, $sformatf("update in c%s%0d", (offset < 0) ? "" : "+", offset));
+  end
+  for (longint d = -1; d <= 2; d++) begin
+    if (!covered.exists(d)) fail($sformatf("no update arranged in c%s%0d", (d < 0) ? "" : "+", d));
+  end
+  sb.final_check(cycle);
+endtask
+
 `TMQ_TEST("replay_fill_quiet_book", test_replay_fill_quiet_book)
 `TMQ_TEST("replay_throttled_retry", test_replay_throttled_retry)
+`TMQ_TEST("replay_commit_meets_update", test_replay_commit_meets_update)
 `TMQ_TEST("replay_unseen_instrument", test_replay_unseen_instrument)
 `TMQ_TEST("replay_commit_quiet_book", test_replay_commit_quiet_book)
 `TMQ_TEST("replay_commit_all_half_load", test_replay_commit_all_half_load)
