@@ -510,6 +510,8 @@ task automatic test_replay_commit_all_half_load();
   logic        [31:0] price;
   logic        [31:0] quantity;
   longint             key;
+  longint             first_new        [int];
+  longint             delays           [$];
 
   replay_start();
   watch_book_ready = 1'b1;
@@ -567,6 +569,9 @@ task automatic test_replay_commit_all_half_load();
   for (int n = mark; n < u_sink.log.size(); n++) begin
     if (u_sink.log[n].req.kind != REQ_NEW) continue;
     if (u_sink.log[n].valid_cycle > last_new) last_new = u_sink.log[n].valid_cycle;
+    if (!first_new.exists(int'(u_sink.log[n].req.instrument))) begin
+      first_new[int'(u_sink.log[n].req.instrument)] = u_sink.log[n].valid_cycle - commit_cycle;
+    end
     key = update_key(u_sink.log[n].req.instrument, u_sink.log[n].req.seq_num);
     if (book_cycle_of.exists(
             key
@@ -593,6 +598,16 @@ task automatic test_replay_commit_all_half_load();
        replays_after - replays_before,
        last_new - commit_cycle
        ));
+
+  // Report how soon the instruments quoted after the commit
+  foreach (first_new[i]) delays.push_back(first_new[i]);
+  delays.sort();
+  if (delays.size() == 1024) begin
+    $display("COMMIT_ALL first new of half the instruments by %0d cycles, 90%% by %0d, all by %0d",
+             delays[511], delays[921], delays[1023]);
+  end else begin
+    fail($sformatf("%0d instruments sent a new after the commit, expected 1024", delays.size()));
+  end
   note($sformatf(
        "worst latency %0d cycles from a book, %0d from a replay entry", worst_direct, worst_replay
        ));
