@@ -1240,11 +1240,14 @@ task automatic test_replay_counters();
   fill_resting(80, SIDE_BID, 30, fill_cycle);
   settle(60);
 
-  // Two replays for a commit of two instruments
+  // One replay for each of two commits. One instrument per commit keeps the two replays apart,
+  // so the output budget throttles neither.
   rec.half_spread = 32'd4 << 16;
-  foreach (instruments[n]) u_axi.stage(instruments[n], rec);
-  commit_read(commit_cycle);
-  settle(60);
+  foreach (instruments[n]) begin
+    u_axi.stage(instruments[n], rec);
+    commit_read(commit_cycle);
+    settle(60);
+  end
 
   // A replay dropped behind a newer update, and the replay that follows it
   busy_on = 1'b1;
