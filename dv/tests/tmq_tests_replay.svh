@@ -924,6 +924,97 @@ task automatic test_r2_starved_replay_cancels();
   sb.final_check(cycle);
 endtask
 
+// First starvation tick, in clock counts, at which a replay bit set in a cycle is marked
+function automatic longint first_mark_tick(longint set_clock);
+  longint offset;
+  longint set_cycle;
+  longint tick;
+  offset = clock_count - cycle;
+  set_cycle = set_clock - offset;
+  tick = 64'd2049;
+  while (tick < set_cycle + REPLAY_EPOCH + 1) tick += REPLAY_EPOCH;
+  return tick + offset;
+endfunction
+
+// Put a book at the head of a busy stream so that it handshakes in a given cycle
+task automatic send_in_cycle(input book_t book, input longint target);
+  while (clock_count < target - 1) step();
+  if (clock_count != target - 1 || u_book.queue.size() == 0) begin
+    fail($sformatf("cannot place a book in cycle %0d", target));
+    return;
+  end
+  u_book.queue.insert(1, book);
+  step(2);
+  if (latest_cycle[int'(book.instrument)] != target) begin
+    fail($sformatf(
+         "book taken in cycle %0d, meant for %0d", latest_cycle[int'(book.instrument)], target));
+  end
+endtask
+
+// R2: an update entering at the tick that would mark its instrument, or just after, clears the
+// mark before the scanner can cancel
+task automatic test_r2_entry_clears_starved_mark();
+  record_t            rec;
+  book_t              book;
+  longint             fill_cycle;
+  longint             tick;
+  longint             stop_cycle;
+  int                 mark;
+  int                 cancels;
+  logic        [31:0] starved_before;
+  logic        [31:0] starved_after;
+  int unsigned        instrument = 62;
+
+  replay_start();
+  rec = default_record();
+  rec.skew = 32'd40 << 16;
+  configure_one(instrument, rec);
+  quote_book(instrument, 32'd15500, REQ_NEW, REQ_NEW, "first update", scratch_book);
+  settle(40);
+  read_counter(CNT_STARVED, starved_before);
+
+  for (int d = 0; d <= 2; d++) begin
+    // Fill on a busy stream, then the update d cycles after the marking tick
+    busy_on = 1'b1;
+    step(10 + 37 * d);
+    mark = u_sink.log.size();
+    fill_resting(instrument, SIDE_BID, 20, fill_cycle);
+    tick = first_mark_tick(fill_cycle + 2);
+    book = make_book(
+        instrument,
+        u_book.take_sequence(
+            instrument
+        ),
+        SHAPE_NORMAL,
+        latest_book[instrument].bid[0].price + 32'd5
+    );
+    send_in_cycle(book, tick + longint'(d));
+    note($sformatf(
+         "fill in cycle %0d, tick in %0d, update in %0d", fill_cycle, tick, latest_cycle[instrument]
+         ));
+    step(100);
+    busy_stop(stop_cycle);
+    settle(40);
+
+    // No cancel from the starvation rule, and the update's quote stands
+    cancels = 0;
+    for (int n = mark; n < u_sink.log.size(); n++) begin
+      if (u_sink.log[n].req.instrument == INSTR_W'(instrument) &&
+          u_sink.log[n].req.kind == REQ_CANCEL) begin
+        cancels++;
+        fail($sformatf("update at tick+%0d: %s", d, req_text(u_sink.log[n].req)));
+      end
+    end
+    note($sformatf("update at tick+%0d: %0d cancels", d, cancels));
+    check_latest(instrument, $sformatf("update at tick+%0d", d));
+  end
+  read_counter(CNT_STARVED, starved_after);
+  if (starved_after != starved_before) begin
+    fail($sformatf("starved counted %0d cancels", starved_after - starved_before));
+  end
+  sb.final_check(cycle);
+endtask
+
 // Replay and update of one instrument in adjacent cycles, and a replay meeting a fill
 task automatic test_replay_update_adjacent();
   record_t            rec;
@@ -1480,6 +1571,7 @@ endtask
 `TMQ_TEST("replay_commit_all_half_load", test_replay_commit_all_half_load)
 `TMQ_TEST("r1_prefetch_then_update_then_commit", test_r1_prefetch_then_update_then_commit)
 `TMQ_TEST("r2_starved_replay_cancels", test_r2_starved_replay_cancels)
+`TMQ_TEST("r2_entry_clears_starved_mark", test_r2_entry_clears_starved_mark)
 `TMQ_TEST("replay_update_adjacent", test_replay_update_adjacent)
 `TMQ_TEST("replay_throughput_with_fills", test_replay_throughput_with_fills)
 `TMQ_TEST("replay_counters", test_replay_counters)
