@@ -28,11 +28,17 @@ longint                  replay_window = 0;
 // Generation of the last commit, read back from the engine
 logic        [GEN_W-1:0] replay_generation = '0;
 
-// Record empty book cycles and the latest book of every instrument
+// Record empty book cycles, the latest accepted book of every instrument and its last beat
 always @(posedge clk) begin
   if (replay_watch && rst_ni) begin
     if (book_valid && book_ready) begin
-      latest_book[int'(book_data.instrument)]  = book_data;
+      if (!latest_book.exists(
+              int'(book_data.instrument)
+          ) || !model_sequence(
+              1'b1, latest_book[int'(book_data.instrument)].seq_num, book_data.seq_num
+          ).stale) begin
+        latest_book[int'(book_data.instrument)] = book_data;
+      end
       latest_cycle[int'(book_data.instrument)] = clock_count;
     end else begin
       gap_at[clock_count] = 1'b1;
@@ -433,6 +439,34 @@ task automatic test_replay_fill_quiet_book();
     end
   end
   $display("FILL_TO_REQUEST best %0d worst %0d cycles (idle book stream)", best, worst);
+
+  // A book with a sequence gap is stored, and a stale one is not
+  for (int kind = 0; kind < 2; kind++) begin
+    book_t book;
+    logic [31:0] sequence_number;
+    sequence_number = u_book.take_sequence(instruments[0]);
+    if (kind == 0) begin
+      sequence_number += 3;
+      u_book.next_sequence[instruments[0]] = sequence_number + 1;
+    end else begin
+      sequence_number -= 2;
+    end
+    book = make_book(instruments[0], sequence_number, SHAPE_NORMAL, 32'd9000 + 32'(kind * 40));
+    u_book.push(book);
+    settle(40);
+    mark = u_sink.log.size();
+    fill_resting(instruments[0], SIDE_BID, 10, fill_cycle);
+    replay_plan(instruments[0], rec, int'(SIDE_BID), plan);
+    check_plan(mark, instruments[0], rec, plan,
+               (kind == 0) ? "replay after a gap" : "replay after a stale book", first_valid);
+    note($sformatf(
+         "replay after a %s book carries sequence %0d",
+         (kind == 0) ? "gap" : "stale",
+         latest_book[instruments[0]].seq_num
+         ));
+    settle(40);
+    check_latest(instruments[0], (kind == 0) ? "after a gap" : "after a stale book");
+  end
   sb.final_check(cycle);
 endtask
 
