@@ -82,16 +82,16 @@ module tmq_decision
   ack_step_t                                            ack_first_q;
   ack_step_t                                            ack_second_q;
   logic         [                1:0]                   ack_hit_q;
-  logic                                                 ack_starved_q;
+  logic                                                 ack_starved;
   fill_evt_t                                            fill_q;
   logic         [                1:0]                   fill_hit_q;
   fill_evt_t    [   FILL_HISTORY-1:0]                   fill_history_q;
-  logic                                                 candidate_starved_q;
+  logic                                                 candidate_starved;
   logic                                                 kill_q;
   logic                                                 draining_q;
   logic                                                 kill_active;
   logic                                                 drain_done;
-  logic         [        PRICE_W-1:0]                   threshold_q         [THRESHOLD_DELAY];
+  logic         [        PRICE_W-1:0]                   threshold_q       [THRESHOLD_DELAY];
   entry_evt_t   [    EARLY_DELAY-1:0]                   early_history_q;
   events_t                                              events_q;
   events_t                                              events_d;
@@ -240,26 +240,23 @@ module tmq_decision
   assign kill_active     = kill_q || draining_q;
   assign kill_draining_o = kill_active;
 
-  // Compare sides of the steps to come with the update they meet, one cycle ahead. The starved
-  // mark is read a cycle early too, less the clear of an entry seen in that cycle.
+  // Compare sides of the steps to come with the update they meet, one cycle ahead
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      ack_hit_q           <= '0;
-      fill_hit_q          <= '0;
-      ack_starved_q       <= 1'b0;
-      candidate_starved_q <= 1'b0;
+      ack_hit_q  <= '0;
+      fill_hit_q <= '0;
     end else begin
       for (int unsigned side = 0; side < 2; side++) begin
         ack_hit_q[side] <= ack_first_q.index == {s19_q.ctx.instrument, side_e'(side)};
         fill_hit_q[side] <= fill_evt_i.valid && fill_evt_i.instrument == s19_q.ctx.instrument
                          && fill_evt_i.side == side_e'(side);
       end
-      ack_starved_q <= starved[AW'(ack_first_q.index[SIDE_INDEX_W-1:1])]
-          && !(entry_i.valid && entry_i.instrument == ack_first_q.index[SIDE_INDEX_W-1:1]);
-      candidate_starved_q <= starved[AW'(pick_index[SIDE_INDEX_W-1:1])]
-          && !(entry_i.valid && entry_i.instrument == pick_index[SIDE_INDEX_W-1:1]);
     end
   end
+
+  // Read the starved marks of the sides that the ack path and the scanner meet
+  assign ack_starved       = starved[AW'(ack_second_q.index[SIDE_INDEX_W-1:1])];
+  assign candidate_starved = starved[AW'(candidate_index[SIDE_INDEX_W-1:1])];
 
   // Stage 19: read the quote data
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -450,13 +447,13 @@ module tmq_decision
       .ack_state_i        (peek[PEEK_ACK]),
       .ack_sent_before_i  (peek_sent_before[PEEK_ACK]),
       .ack_entry_i        (ack_entry),
-      .ack_starved_i      (ack_starved_q),
+      .ack_starved_i      (ack_starved),
       .pull_i             (pull_evt_i),
       .candidate_i        (candidate),
       .candidate_index_i  (candidate_index),
       .candidate_state_i  (peek[PEEK_SCAN]),
       .candidate_entry_i  (scan_entry),
-      .candidate_starved_i(candidate_starved_q),
+      .candidate_starved_i(candidate_starved),
       .withdraw_i         (withdraw_q),
       .withdraw_state_i   (peek[PEEK_WITHDRAW]),
       .token_available_i  (token_available),
