@@ -82,16 +82,18 @@ module tmq_decision
   ack_step_t                                            ack_first_q;
   ack_step_t                                            ack_second_q;
   logic         [                1:0]                   ack_hit_q;
+  logic                                                 ack_starved_q;
   logic                                                 ack_starved;
   fill_evt_t                                            fill_q;
   logic         [                1:0]                   fill_hit_q;
   fill_evt_t    [   FILL_HISTORY-1:0]                   fill_history_q;
+  logic                                                 candidate_starved_q;
   logic                                                 candidate_starved;
   logic                                                 kill_q;
   logic                                                 draining_q;
   logic                                                 kill_active;
   logic                                                 drain_done;
-  logic         [        PRICE_W-1:0]                   threshold_q       [THRESHOLD_DELAY];
+  logic         [        PRICE_W-1:0]                   threshold_q         [THRESHOLD_DELAY];
   entry_evt_t   [    EARLY_DELAY-1:0]                   early_history_q;
   events_t                                              events_q;
   events_t                                              events_d;
@@ -254,9 +256,24 @@ module tmq_decision
     end
   end
 
-  // Read the starved marks of the sides that the ack path and the scanner meet
-  assign ack_starved       = starved[AW'(ack_second_q.index[SIDE_INDEX_W-1:1])];
-  assign candidate_starved = starved[AW'(candidate_index[SIDE_INDEX_W-1:1])];
+  // Read the starved marks of the sides that the ack path and the scanner meet one cycle
+  // early, to keep the wide select off the resolution, and clear a mark whose entry is seen
+  // in the resolution cycle. A mark that a tick sets in the cycle of the read is seen one
+  // cycle late, which the scanner then serves.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_starved_q       <= 1'b0;
+      candidate_starved_q <= 1'b0;
+    end else begin
+      ack_starved_q       <= starved[AW'(ack_first_q.index[SIDE_INDEX_W-1:1])];
+      candidate_starved_q <= starved[AW'(pick_index[SIDE_INDEX_W-1:1])];
+    end
+  end
+
+  assign ack_starved = ack_starved_q
+      && !(entry_i.valid && entry_i.instrument == ack_second_q.index[SIDE_INDEX_W-1:1]);
+  assign candidate_starved = candidate_starved_q
+      && !(entry_i.valid && entry_i.instrument == candidate_index[SIDE_INDEX_W-1:1]);
 
   // Stage 19: read the quote data
   always_ff @(posedge clk or negedge rst_ni) begin
