@@ -2,7 +2,8 @@
 
 set top $env(SYNTH_TOP)
 set out $env(SYNTH_OUT)
-set units {u_reset_sync u_ingress u_recip u_fairvalue u_inventory u_constraint u_decision u_config}
+set units [expr {[info exists env(SYNTH_UNITS)] ? $env(SYNTH_UNITS) : {}}]
+set parameters [expr {[info exists env(SYNTH_PARAMETERS)] ? $env(SYNTH_PARAMETERS) : {}}]
 
 # Read the libraries, macros last
 foreach lib $env(SYNTH_LIBS) {
@@ -21,7 +22,11 @@ foreach line [split [read $list_file] "\n"] {
   }
 }
 close $list_file
-read_rtl -top $top {*}$sources
+set parameter_options {}
+foreach parameter $parameters {
+  lappend parameter_options -parameter $parameter
+}
+read_rtl -top $top {*}$parameter_options {*}$sources
 
 # Build for the constraints
 set_reset_inputs rst_ni
@@ -30,6 +35,9 @@ read_sdc $env(SYNTH_SDC)
 # Build for speed against the SDC clock; the default balanced goal builds the wide
 # compares of the decision unit as ripple chains and misses the clock
 set options [expr {[info exists env(SYNTH_OPTIONS)] ? $env(SYNTH_OPTIONS) : "-goal speed"}]
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  lappend options -stages $env(SYNTH_STAGES)
+}
 synthesize {*}$options
 
 # Write the netlist and reports
@@ -39,6 +47,11 @@ report_cell_usage > $out/cells.txt
 report_design_area > $out/area.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count 20 -format end > $out/endpoints.txt
+
+# Write the RTL as the equivalence reference, when asked
+if {[info exists env(SYNTH_REFERENCE)] && $env(SYNTH_REFERENCE) ne ""} {
+  write_reference -findings $env(SYNTH_REFERENCE).found $env(SYNTH_REFERENCE)
+}
 
 # Report the worst path into each unit, registers and macro pins alike
 set ends [all_registers -data_pins]

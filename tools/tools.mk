@@ -17,7 +17,9 @@ MACRO_MODELS = $(shell grep -v '^//' $(MACROS_F))
 ELAB_RUN = $(GATESYN) --run-record $(BUILD)/elab/run.json lint --top $(TOP) \
   --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) -f $(RTL_F)
 
+SYNTH_TOP_UNITS := u_reset_sync u_ingress u_recip u_fairvalue u_inventory u_constraint u_decision u_config
 SYNTH_RUN = SYNTH_TOP=$(TOP) SYNTH_RTL_F=$(RTL_F) SYNTH_SDC=$(SDC_FILE) SYNTH_OUT=$(BUILD)/synth \
+  SYNTH_UNITS="$(SYNTH_TOP_UNITS)" \
   SYNTH_LIBS="$(WC_LIB_FILES) $(MACRO_LIB_FILES)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
   SYNTH_THREADS=$(THREADS) $(GATESYN) --run-record $(BUILD)/synth/run.json tools/synth.tcl
 
