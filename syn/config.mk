@@ -1,7 +1,10 @@
 # Tamarack-MMQG on the ASAP7 platform of the stock flow
 
-export DESIGN_NAME = tmq_top
-export DESIGN_NICKNAME = tmq
+# Top of the layout, the whole engine or one unit
+TMQ_UNIT ?= tmq_top
+
+export DESIGN_NAME = $(TMQ_UNIT)
+export DESIGN_NICKNAME = $(TMQ_UNIT)
 export PLATFORM = asap7
 
 TMQ_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -24,3 +27,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+
+# Report the slack of each corner and the unrouted nets after the final step
+export POST_FINAL_REPORT_TCL = $(TMQ_HOME)/syn/report_corners.tcl
+
+# Settings of one unit, where it has any
+-include $(TMQ_HOME)/syn/$(TMQ_UNIT).mk
