@@ -35,8 +35,13 @@ DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SDC_FILE := syn/tmq.sdc
 
 include tools/tools.mk
+include tools/pnr.mk
 
-.PHONY: all lint unit test elab synth coverage formal mutants clean
+# Units laid out by make pnr, one at a time, each as its own top
+PNR_UNITS ?= tmq_recip tmq_fairvalue tmq_constraint
+-include $(if $(UNIT),syn/$(UNIT).mk)
+
+.PHONY: all lint unit test elab synth coverage formal mutants pnr pnr-unit clean
 
 all: lint test elab
 
@@ -89,6 +94,31 @@ synth:
 	$(SYNTH_RUN) 2>&1 | tee $(BUILD)/synth/synth.log
 	$(PYTHON) tools/hooks/run_record.py $(BUILD)/synth/run.json
 	@echo "synth: reports in $(BUILD)/synth"
+
+# Lay out every unit, then judge all reports together, so one failing unit does not hide the rest
+pnr:
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || echo "pnr: $$unit stopped early"; \
+	done
+	$(PYTHON) scripts/pnr_check.py $(BUILD)/pnr $(PNR_UNITS)
+
+# One unit from RTL to the routed netlist and its equivalence check
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "pnr-unit: set UNIT"; exit 1; }
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_SYNTH_DIR) $(PNR_RESULTS)
+	@date +%s > $(PNR_DIR)/start.txt
+	@echo "pnr: $(UNIT) synthesis"
+	$(UNIT_SYNTH_RUN) > $(PNR_SYNTH_DIR)/synth.log 2>&1
+	$(PYTHON) tools/hooks/run_record.py $(PNR_SYNTH_DIR)/run.json
+	cp $(PNR_SYNTH_DIR)/$(UNIT).v $(PNR_RESULTS)/1_2_yosys.v
+	cp $(SDC_FILE) $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "pnr: $(UNIT) layout"
+	$(UNIT_LAYOUT_RUN) > $(PNR_DIR)/layout.log 2>&1
+	@echo "pnr: $(UNIT) equivalence"
+	$(UNIT_EQUIV_PREPARE)
+	$(UNIT_EQUIV_RUN)
+	@date +%s > $(PNR_DIR)/end.txt
+	@echo "pnr: $(UNIT) done"
 
 # Build the C++ unoptimized, because the tests inline into one coroutine that gcc takes over
 # half an hour to optimize
