@@ -41,7 +41,7 @@ include tools/pnr.mk
 PNR_UNITS ?= tmq_recip tmq_fairvalue tmq_constraint
 -include $(if $(UNIT),syn/$(UNIT).mk)
 
-.PHONY: all lint unit test elab synth coverage formal mutants pnr pnr-unit clean
+.PHONY: all lint unit test elab synth coverage formal mutants pnr pnr-unit gl clean
 
 all: lint test elab
 
@@ -119,6 +119,20 @@ pnr-unit:
 	$(UNIT_EQUIV_RUN)
 	@date +%s > $(PNR_DIR)/end.txt
 	@echo "pnr: $(UNIT) done"
+
+# One top-level test on the netlist of make synth, which also checks that the control outputs
+# are known at every edge out of reset
+GL_NETLIST ?= $(BUILD)/synth/$(TOP).v
+GL_TEST ?= smoke
+GL_CHECK := dv/gl/tmq_gl_check.sv
+
+gl:
+	@test -f $(GL_NETLIST) || { echo "gl: no netlist $(GL_NETLIST), run make synth first"; exit 1; }
+	@mkdir -p $(BUILD)/gl
+	@echo "gl: $(GL_TEST) on $(GL_NETLIST) from unknown values"
+	$(GL_RUN) 2>&1 | tee $(BUILD)/gl/$(GL_TEST).log
+	@grep -q "^TEST $(GL_TEST) PASSED" $(BUILD)/gl/$(GL_TEST).log || { echo "gl: $(GL_TEST) did not pass"; exit 1; }
+	@echo "gl: $(GL_TEST) passed with every control output known out of reset"
 
 # Build the C++ unoptimized, because the tests inline into one coroutine that gcc takes over
 # half an hour to optimize
