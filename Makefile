@@ -49,7 +49,7 @@ include tools/tools.mk
 include tools/pnr.mk
 
 # Units laid out by make pnr, one at a time, each as its own top
-PNR_UNITS ?= tmq_recip tmq_fairvalue tmq_constraint
+PNR_UNITS ?= tmq_recip tmq_fairvalue tmq_constraint tmq_inventory tmq_ingress tmq_config tmq_decision
 -include $(if $(UNIT),syn/$(UNIT).mk)
 
 .PHONY: all lint unit test elab synth coverage formal mutants pnr pnr-unit gl clean
