@@ -4,21 +4,22 @@ cover : small default
 prove_wide : wide
 
 [options]
-vcd_sim on
-cover: mode cover
-cover: depth 20
 ~cover: mode prove
 prove: depth 6
 prove_wide: depth 8
+cover: mode cover
+cover: depth 13
 
 [engines]
-smtbmc bitwuzla
+~cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
-small: read_slang -D SYNTHESIS -D TMQ_FORMAL_DUT --ignore-assertions -G INSTRUMENTS=2 -G SLOTS=4 --top tmq_decision_formal_dut -f rtl.f tmq_decision_formal.sv
-small: read_slang -D SYNTHESIS -G INSTRUMENTS=2 -G SLOTS=4 --top tmq_decision_formal tmq_pkg.sv tmq_decision_pkg.sv tmq_decision_formal.sv
-wide: read_slang -D SYNTHESIS -D TMQ_FORMAL_DUT --ignore-assertions -G INSTRUMENTS=4 -G SLOTS=8 --top tmq_decision_formal_dut -f rtl.f tmq_decision_formal.sv
-wide: read_slang -D SYNTHESIS -G INSTRUMENTS=4 -G SLOTS=8 --top tmq_decision_formal tmq_pkg.sv tmq_decision_pkg.sv tmq_decision_formal.sv
+small: read_slang -D SYNTHESIS -D TMQ_FORMAL_DUT --ignore-assertions -G INSTRUMENTS=2 -G TIME_BITS=8 -G REPLAY_EPOCH=4 --top tmq_decision_formal_dut -f rtl.f tmq_decision_formal.sv
+wide: read_slang -D SYNTHESIS -D TMQ_FORMAL_DUT --ignore-assertions -G INSTRUMENTS=4 -G TIME_BITS=8 -G REPLAY_EPOCH=4 --top tmq_decision_formal_dut -f rtl.f tmq_decision_formal.sv
+cutpoint tmq_decision_formal_dut/w:u_decision.token_available
+small: read_slang -D SYNTHESIS -G INSTRUMENTS=2 -G PB=4 -G TIME_BITS=8 -G REPLAY_EPOCH=4 --top tmq_decision_formal tmq_pkg.sv tmq_decision_pkg.sv tmq_decision_formal.sv
+wide: read_slang -D SYNTHESIS -G INSTRUMENTS=4 -G PB=4 -G TIME_BITS=8 -G REPLAY_EPOCH=4 --top tmq_decision_formal tmq_pkg.sv tmq_decision_pkg.sv tmq_decision_formal.sv
 prep -top tmq_decision_formal
 
 [files]
@@ -27,12 +28,13 @@ prep -top tmq_decision_formal
 ../../rtl/tmq_ram_pkg.sv
 ../../rtl/tmq_ram_1r1w.sv
 ../../rtl/tmq_ram_1rw.sv
-../../rtl/tmq_decision_flags.sv
+../../rtl/tmq_decision_quotes.sv
+../../rtl/tmq_decision_sides.sv
 ../../rtl/tmq_decision_output.sv
 ../../rtl/tmq_decision_resolve.sv
 ../../rtl/tmq_decision_scanner.sv
-../../rtl/tmq_decision_slots.sv
 ../../rtl/tmq_decision_tokens.sv
+../../rtl/tmq_decision_replay.sv
 ../../rtl/tmq_decision.sv
 tmq_decision_formal.sv
 
@@ -42,10 +44,11 @@ tmq_decision_pkg.sv
 tmq_ram_pkg.sv
 tmq_ram_1r1w.sv
 tmq_ram_1rw.sv
-tmq_decision_flags.sv
+tmq_decision_quotes.sv
+tmq_decision_sides.sv
 tmq_decision_output.sv
 tmq_decision_resolve.sv
 tmq_decision_scanner.sv
-tmq_decision_slots.sv
 tmq_decision_tokens.sv
+tmq_decision_replay.sv
 tmq_decision.sv
