@@ -33,8 +33,8 @@ prep -top tmq_decision_formal
 ../../rtl/tmq_decision_output.sv
 ../../rtl/tmq_decision_resolve.sv
 ../../rtl/tmq_decision_scanner.sv
-../../rtl/tmq_decision_tokens.sv
 ../../rtl/tmq_decision_replay.sv
+../../rtl/tmq_decision_tokens.sv
 ../../rtl/tmq_decision.sv
 tmq_decision_formal.sv
 
@@ -49,6 +49,6 @@ tmq_decision_sides.sv
 tmq_decision_output.sv
 tmq_decision_resolve.sv
 tmq_decision_scanner.sv
-tmq_decision_tokens.sv
 tmq_decision_replay.sv
+tmq_decision_tokens.sv
 tmq_decision.sv
