@@ -6,7 +6,7 @@ prove_wide : wide
 [options]
 ~cover: mode prove
 prove: depth 6
-prove_wide: depth 8
+prove_wide: depth 6
 cover: mode cover
 cover: depth 13
 

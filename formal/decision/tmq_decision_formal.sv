@@ -496,6 +496,7 @@ module tmq_decision_formal
   logic             past_kill_draining;
   logic [3:0]       kill_history;
   logic [SIDES-1:0] past_in_flight;
+  logic [SIDES-1:0] past_cancel;
   logic [SIDES-1:0] past_live;
   logic [SIDES-1:0] past_owed;
   logic [SIDES-1:0] past_forced;
@@ -522,6 +523,7 @@ module tmq_decision_formal
     past_kill_draining  <= kill_draining;
     kill_history        <= {kill_history[2:0], kill_in && running};
     past_in_flight      <= in_flight;
+    past_cancel         <= cancel;
     past_live           <= live;
     past_owed           <= owed;
     past_forced         <= forced;
@@ -553,6 +555,7 @@ module tmq_decision_formal
 
       // 2. A side's flight starts only by an issue and ends only by its own ack or withdrawal
       assert (in_flight == ((past_in_flight & ~past_flight_end) | past_issue));
+      assert (((cancel ^ past_cancel) & in_flight & past_in_flight & ~past_issue) == '0);
 
       // 3. An ack that finds requote after ack sets the replay bit, outside the kill
       assert ((past_ack_end & past_requote_after & {SIDES{!past_kill_draining}} & ~replay_side)
