@@ -655,6 +655,7 @@ module tmq_decision_formal
     end
     if (started && rst_ni && !checked) begin
       assert (in_flight == '0 && live == '0 && owed == '0 && beat_seen == '0);
+      assert (sent == '0 && forced == '0 && cancel_after == '0 && requote_after == '0);
       assert (!req_valid && output_empty && !kill_draining);
       assert (!ack_first && !ack_second && withdraw_end == '0);
     end
