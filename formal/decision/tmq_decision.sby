@@ -17,6 +17,7 @@ cover: smtbmc yices
 [script]
 small: read_slang -D SYNTHESIS -D TMQ_FORMAL_DUT --ignore-assertions -G INSTRUMENTS=2 -G TIME_BITS=8 -G REPLAY_EPOCH=4 --top tmq_decision_formal_dut -f rtl.f tmq_decision_formal.sv
 wide: read_slang -D SYNTHESIS -D TMQ_FORMAL_DUT --ignore-assertions -G INSTRUMENTS=4 -G TIME_BITS=8 -G REPLAY_EPOCH=4 --top tmq_decision_formal_dut -f rtl.f tmq_decision_formal.sv
+# Make token availability a free input, because the buckets only ever withhold a request
 cutpoint tmq_decision_formal_dut/w:u_decision.token_available
 small: read_slang -D SYNTHESIS -G INSTRUMENTS=2 -G PB=4 -G TIME_BITS=8 -G REPLAY_EPOCH=4 --top tmq_decision_formal tmq_pkg.sv tmq_decision_pkg.sv tmq_decision_formal.sv
 wide: read_slang -D SYNTHESIS -G INSTRUMENTS=4 -G PB=4 -G TIME_BITS=8 -G REPLAY_EPOCH=4 --top tmq_decision_formal tmq_pkg.sv tmq_decision_pkg.sv tmq_decision_formal.sv
