@@ -566,4 +566,19 @@ module tmq_decision_resolve
     scan_issue |-> scan_state.cancel && scan_state.in_flight)
   else $error("tmq_decision_resolve: scanner request is not a cancel");
 
+  // Check that the scanner issues only on a live side out of flight, never beside a decision
+  // of the same instrument, and that a valid ack ends its flight unless its own cancel goes out
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    scan_issue |-> scan_view.live && !scan_view.in_flight)
+  else $error("tmq_decision_resolve: owed cancel issued on a side in flight or not live");
+
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    scan_issue |-> !(decision_i.valid
+                     && decision_i.instrument == candidate_index_i[SIDE_INDEX_W-1:1]))
+  else $error("tmq_decision_resolve: owed cancel beside a decision of its instrument");
+
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    ack_valid |-> !ack_state.in_flight || ack_push)
+  else $error("tmq_decision_resolve: ack left its side in flight");
+
 endmodule

@@ -210,4 +210,31 @@ module tmq_decision_sides
   assert property (@(posedge clk) disable iff (!rst_ni) (check_ended & ~check_enders) == '0)
   else $error("tmq_decision_sides: flight ended without the ack of its side");
 
+  // Check that an owed cancel of a side that stays live, and a cancel after ack, are cleared
+  // only with a request issued, by the end of the flight, or by a decision when not forced.
+  // Writers 1 and 2 are the bid and ask decisions.
+  logic [SIDES-1:0] check_decided;
+  logic [SIDES-1:0] check_owed_lost;
+  logic [SIDES-1:0] check_after_lost;
+
+  always_comb begin
+    for (int unsigned position = 0; position < SIDES; position++) begin
+      check_decided[position] = (write_i[1].valid && write_i[1].index == SIDE_INDEX_W'(position))
+                             || (write_i[2].valid && write_i[2].index == SIDE_INDEX_W'(position));
+      check_owed_lost[position] = state_q[position].owed && state_q[position].live
+                               && !state_d[position].owed && state_d[position].live
+                               && !state_d[position].in_flight
+                               && !(check_decided[position] && !state_q[position].forced);
+      check_after_lost[position] = state_q[position].cancel_after
+                                && !state_d[position].cancel_after && !check_enders[position]
+                                && !(check_decided[position] && !state_q[position].forced);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_ni) check_owed_lost == '0)
+  else $error("tmq_decision_sides: owed cancel cleared without its request");
+
+  assert property (@(posedge clk) disable iff (!rst_ni) check_after_lost == '0)
+  else $error("tmq_decision_sides: cancel after ack cleared before its ack");
+
 endmodule
