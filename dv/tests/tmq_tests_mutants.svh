@@ -1,22 +1,22 @@
 // Directed tests that catch planted one-line faults
 
 // Book handshakes and replay entries by cycle, read from the ingress entry report
-bit     replay_watch = 1'b0;
-longint replay_watch_cycle = 0;
-bit     replay_watch_handshake = 1'b0;
-int     replay_watch_book[longint];
-int     replay_watch_entry[longint];
+bit     drop_watch = 1'b0;
+longint drop_watch_cycle = 0;
+bit     drop_watch_handshake = 1'b0;
+int     drop_watch_book[longint];
+int     drop_watch_entry[longint];
 
 always @(posedge clk) begin
-  if (replay_watch) begin
-    if (u_dut.u_ingress.entry_o.valid && !replay_watch_handshake) begin
-      replay_watch_entry[replay_watch_cycle-1] = int'(u_dut.u_ingress.entry_o.instrument);
+  if (drop_watch) begin
+    if (u_dut.u_ingress.entry_o.valid && !drop_watch_handshake) begin
+      drop_watch_entry[drop_watch_cycle-1] = int'(u_dut.u_ingress.entry_o.instrument);
     end
     if (book_valid && book_ready) begin
-      replay_watch_book[replay_watch_cycle] = int'(book_data.instrument);
+      drop_watch_book[drop_watch_cycle] = int'(book_data.instrument);
     end
-    replay_watch_handshake = book_valid && book_ready;
-    replay_watch_cycle++;
+    drop_watch_handshake = book_valid && book_ready;
+    drop_watch_cycle++;
   end
 end
 
@@ -50,7 +50,7 @@ task automatic test_replay_drop_rule();
   read_counter(CNT_REPLAYS, replays_before);
   read_counter(CNT_REPLAY_DROPPED, dropped_before);
   read_counter(CNT_STALE, stale_before);
-  replay_watch = 1'b1;
+  drop_watch = 1'b1;
   fork
     u_book.stream_traffic(3000);
     begin
@@ -66,27 +66,27 @@ task automatic test_replay_drop_rule();
   read_counter(CNT_REPLAYS, replays_after);
   read_counter(CNT_REPLAY_DROPPED, dropped_after);
   read_counter(CNT_STALE, stale_after);
-  replay_watch = 1'b0;
+  drop_watch = 1'b0;
 
   // Predict each replay's verdict from the updates that entered just before it
   expected = 0;
-  foreach (replay_watch_entry[entry]) begin
+  foreach (drop_watch_entry[entry]) begin
     near = 0;
     for (longint back = 1; back <= 3; back++) begin
-      if (replay_watch_book.exists(entry - back) &&
-          replay_watch_book[entry-back] == replay_watch_entry[entry]) begin
+      if (drop_watch_book.exists(entry - back) &&
+          drop_watch_book[entry-back] == drop_watch_entry[entry]) begin
         near = 1;
       end
     end
     expected += near;
   end
   note($sformatf("%0d replays entered, %0d behind an update of their instrument",
-                 replay_watch_entry.size(), expected));
-  if (replay_watch_entry.size() < 200) fail("too few replays to check the drop rule");
+                 drop_watch_entry.size(), expected));
+  if (drop_watch_entry.size() < 200) fail("too few replays to check the drop rule");
   if (expected < 10) fail("too few replays met an update in the three cycles before them");
-  if (replays_after - replays_before != 32'(replay_watch_entry.size())) begin
+  if (replays_after - replays_before != 32'(drop_watch_entry.size())) begin
     fail($sformatf("replays counted %0d, entries seen %0d", replays_after - replays_before,
-                   replay_watch_entry.size()));
+                   drop_watch_entry.size()));
   end
   if (dropped_after - dropped_before != 32'(expected)) begin
     fail($sformatf("replay_dropped moved by %0d, expected %0d", dropped_after - dropped_before,
