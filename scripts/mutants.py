@@ -328,9 +328,11 @@ def run_test(test: str, copy: Path, handle) -> str:
     with open(handle.name, encoding="utf-8", errors="replace") as log:
         log.seek(start)
         output = log.read()
-    if result.returncode or "PASSED" not in output or "FAILED" in output:
-        return "failed"
-    return "passed"
+    if test.endswith("_tb"):
+        good = re.search(r"unit benches [1-9]\d* passed, 0 failed", output) is not None
+    else:
+        good = "PASSED" in output and "FAILED" not in output
+    return "passed" if good and result.returncode == 0 else "failed"
 
 
 def copy_tree(copy: Path) -> None:
