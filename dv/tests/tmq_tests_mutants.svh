@@ -99,4 +99,93 @@ task automatic test_replay_drop_rule();
   sb.final_check(cycle);
 endtask
 
+// Release queue served ahead of a direct request queued in the same cycle, and behind one
+// queued a cycle earlier
+task automatic test_release_beat_order();
+  int unsigned           instruments[$];
+  record_t               rec;
+  book_t                 book;
+  req_log_t              cancel_entry;
+  req_log_t              new_entry;
+  longint                update_cycle;
+  longint                ack_cycle;
+  longint                acks_before;
+  longint                release_cycle;
+  longint                direct_cycle;
+  int unsigned           held;
+  int unsigned           fresh;
+  int                    mark;
+  int                    waited;
+  int                    same_seen;
+  bit                    timed_out;
+  bit                    release_first;
+
+  rec = default_record();
+  rec.mode = MODE_BID_ONLY;
+  for (int i = 0; i < 20; i++) instruments.push_back(320 + i);
+  configure(instruments, rec);
+  same_seen = 0;
+
+  for (int delay = 14; delay <= 23; delay++) begin
+    held  = 320 + 2 * (delay - 14);
+    fresh = held + 1;
+
+    // Hold a new bid at order entry, then pull it with a one-sided book so it owes a cancel
+    u_oe.auto_ack = 1'b0;
+    quote_book(held, 32'd14000, REQ_NEW, REQ_NONE, "held new", scratch_book);
+    book = make_book(held, u_book.take_sequence(held), SHAPE_ASK_ONLY, 32'd14000);
+    u_book.send(book, update_cycle);
+    last_book[int'(held)] = book;
+    step(30);
+
+    // Queue a new bid of another instrument and time the held ack around its resolution
+    mark = u_sink.log.size();
+    book = make_book(fresh, u_book.take_sequence(fresh), SHAPE_NORMAL, 32'd16000);
+    acks_before = u_oe.acks_sent;
+    u_book.send(book, update_cycle);
+    last_book[int'(fresh)] = book;
+    if (!u_oe.release_ack(held, SIDE_BID, -1, update_cycle + longint'(delay))) begin
+      fail("no held bid ack");
+    end
+    waited = 0;
+    while (u_oe.acks_sent == acks_before && waited < 100) begin
+      step();
+      waited++;
+    end
+    ack_cycle = u_oe.last_ack_cycle;
+    u_sink.wait_count(mark + 2, 100, timed_out);
+    u_oe.auto_ack = 1'b1;
+    u_oe.release_all();
+    settle(60);
+
+    // The cancel joins the release queue at the end of ack + 2, the new the direct queue at
+    // the end of update + 21
+    if (!find_request(mark, held, SIDE_BID, cancel_entry) || cancel_entry.req.kind != REQ_CANCEL)
+    begin
+      fail($sformatf("ack at +%0d: no cancel of the held bid", ack_cycle - update_cycle));
+      continue;
+    end
+    if (!find_request(mark, fresh, SIDE_BID, new_entry) || new_entry.req.kind != REQ_NEW) begin
+      fail($sformatf("ack at +%0d: no new bid", ack_cycle - update_cycle));
+      continue;
+    end
+    release_cycle = ack_cycle + 2;
+    direct_cycle  = update_cycle + 21;
+    if (release_cycle == direct_cycle) same_seen++;
+    release_first = cancel_entry.valid_cycle < new_entry.valid_cycle;
+    if (release_first != (release_cycle <= direct_cycle)) begin
+      fail($sformatf("ack at +%0d: cancel valid in %0d, new valid in %0d, expected the %s first",
+                     ack_cycle - update_cycle, cancel_entry.valid_cycle - update_cycle,
+                     new_entry.valid_cycle - update_cycle,
+                     (release_cycle <= direct_cycle) ? "cancel" : "new"));
+    end
+    note($sformatf("ack at +%0d: cancel valid at +%0d, new valid at +%0d",
+                   ack_cycle - update_cycle, cancel_entry.valid_cycle - update_cycle,
+                   new_entry.valid_cycle - update_cycle));
+  end
+  if (same_seen == 0) fail("no cancel joined the release queue in the resolution cycle of the new");
+  sb.final_check(cycle);
+endtask
+
 `TMQ_TEST("replay_drop_rule", test_replay_drop_rule)
+`TMQ_TEST("release_beat_order", test_release_beat_order)
