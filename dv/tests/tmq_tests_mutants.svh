@@ -187,5 +187,56 @@ task automatic test_release_beat_order();
   sb.final_check(cycle);
 endtask
 
+// Limit pull of a live bid in the resolution cycle of an update that cancels it. The cancel
+// leaves with no cancel after ack, so its ack drops nothing.
+task automatic test_pull_meets_decision();
+  int unsigned        instruments[$];
+  record_t            rec;
+  book_t              book;
+  longint             update_cycle;
+  longint             fill_cycle;
+  logic        [31:0] dropped_before;
+  logic        [31:0] dropped_after;
+  int unsigned        instrument;
+  int                 same_seen;
+
+  rec = default_record();
+  rec.soft_limit = 32'd20;
+  for (int i = 0; i < 12; i++) instruments.push_back(350 + i);
+  configure(instruments, rec);
+  same_seen = 0;
+
+  for (int lead = 12; lead <= 23; lead++) begin
+    instrument = 350 + lead - 12;
+
+    // Quote both sides and let them go live
+    quote_book(instrument, 32'd18000, REQ_NEW, REQ_NEW, "first quote", scratch_book);
+    settle(40);
+    read_counter(CNT_DROPPED, dropped_before);
+
+    // Repeat the book, then buy past the soft limit around the update's resolution
+    book = make_book(instrument, u_book.take_sequence(instrument), SHAPE_NORMAL, 32'd18000);
+    u_book.send(book, update_cycle);
+    last_book[int'(instrument)] = book;
+    while (clock_count < update_cycle + longint'(lead)) step();
+    u_fill.send(u_fill.make_fill(instrument, SIDE_BID, 30), fill_cycle);
+    settle(60);
+
+    // The pull of a fill in f lands in the resolution of f + 3
+    if (fill_cycle + 3 == update_cycle + 21) same_seen++;
+    read_counter(CNT_DROPPED, dropped_after);
+    note($sformatf("fill at +%0d: dropped moved by %0d", fill_cycle - update_cycle,
+                   dropped_after - dropped_before));
+    if (dropped_after != dropped_before) begin
+      fail($sformatf("fill at +%0d: dropped moved by %0d with no cancel after ack",
+                     fill_cycle - update_cycle, dropped_after - dropped_before));
+    end
+  end
+  if (same_seen == 0) fail("no pull landed in the resolution cycle of its update");
+  refresh_and_check(instruments);
+  sb.final_check(cycle);
+endtask
+
 `TMQ_TEST("replay_drop_rule", test_replay_drop_rule)
 `TMQ_TEST("release_beat_order", test_release_beat_order)
+`TMQ_TEST("pull_meets_decision", test_pull_meets_decision)
