@@ -4,8 +4,8 @@
 bit     drop_watch = 1'b0;
 longint drop_watch_cycle = 0;
 bit     drop_watch_handshake = 1'b0;
-int     drop_watch_book[longint];
-int     drop_watch_entry[longint];
+int     drop_watch_book             [longint];
+int     drop_watch_entry            [longint];
 
 always @(posedge clk) begin
   if (drop_watch) begin
@@ -22,7 +22,7 @@ end
 
 // Replays dropped exactly when an update of their instrument entered in the three cycles before
 task automatic test_replay_drop_rule();
-  int unsigned        instruments[$];
+  int unsigned        instruments    [$];
   record_t            rec;
   logic        [31:0] replays_before;
   logic        [31:0] replays_after;
@@ -69,28 +69,35 @@ task automatic test_replay_drop_rule();
   drop_watch = 1'b0;
 
   // Predict each replay's verdict from the updates that entered just before it
-  expected = 0;
+  expected   = 0;
   foreach (drop_watch_entry[entry]) begin
     near = 0;
     for (longint back = 1; back <= 3; back++) begin
-      if (drop_watch_book.exists(entry - back) &&
-          drop_watch_book[entry-back] == drop_watch_entry[entry]) begin
+      if (drop_watch_book.exists(
+              entry - back
+          ) && drop_watch_book[entry-back] == drop_watch_entry[entry]) begin
         near = 1;
       end
     end
     expected += near;
   end
-  note($sformatf("%0d replays entered, %0d behind an update of their instrument",
-                 drop_watch_entry.size(), expected));
+  note($sformatf(
+       "%0d replays entered, %0d behind an update of their instrument",
+       drop_watch_entry.size(),
+       expected
+       ));
   if (drop_watch_entry.size() < 200) fail("too few replays to check the drop rule");
   if (expected < 10) fail("too few replays met an update in the three cycles before them");
   if (replays_after - replays_before != 32'(drop_watch_entry.size())) begin
-    fail($sformatf("replays counted %0d, entries seen %0d", replays_after - replays_before,
-                   drop_watch_entry.size()));
+    fail($sformatf(
+         "replays counted %0d, entries seen %0d",
+         replays_after - replays_before,
+         drop_watch_entry.size()
+         ));
   end
   if (dropped_after - dropped_before != 32'(expected)) begin
-    fail($sformatf("replay_dropped moved by %0d, expected %0d", dropped_after - dropped_before,
-                   expected));
+    fail($sformatf(
+         "replay_dropped moved by %0d, expected %0d", dropped_after - dropped_before, expected));
   end
   if (stale_after - stale_before != 32'(expected)) begin
     fail($sformatf("out_stale moved by %0d, expected %0d", stale_after - stale_before, expected));
@@ -102,23 +109,23 @@ endtask
 // Release queue served ahead of a direct request queued in the same cycle, and behind one
 // queued a cycle earlier
 task automatic test_release_beat_order();
-  int unsigned           instruments[$];
-  record_t               rec;
-  book_t                 book;
-  req_log_t              cancel_entry;
-  req_log_t              new_entry;
-  longint                update_cycle;
-  longint                ack_cycle;
-  longint                acks_before;
-  longint                release_cycle;
-  longint                direct_cycle;
-  int unsigned           held;
-  int unsigned           fresh;
-  int                    mark;
-  int                    waited;
-  int                    same_seen;
-  bit                    timed_out;
-  bit                    release_first;
+  int unsigned instruments   [$];
+  record_t     rec;
+  book_t       book;
+  req_log_t    cancel_entry;
+  req_log_t    new_entry;
+  longint      update_cycle;
+  longint      ack_cycle;
+  longint      acks_before;
+  longint      release_cycle;
+  longint      direct_cycle;
+  int unsigned held;
+  int unsigned fresh;
+  int          mark;
+  int          waited;
+  int          same_seen;
+  bit          timed_out;
+  bit          release_first;
 
   rec = default_record();
   rec.mode = MODE_BID_ONLY;
@@ -127,7 +134,7 @@ task automatic test_release_beat_order();
   same_seen = 0;
 
   for (int delay = 14; delay <= 23; delay++) begin
-    held  = 320 + 2 * (delay - 14);
+    held = 320 + 2 * (delay - 14);
     fresh = held + 1;
 
     // Hold a new bid at order entry, then pull it with a one-sided book so it owes a cancel
@@ -160,8 +167,9 @@ task automatic test_release_beat_order();
 
     // The cancel joins the release queue at the end of ack + 2, the new the direct queue at
     // the end of update + 21
-    if (!find_request(mark, held, SIDE_BID, cancel_entry) || cancel_entry.req.kind != REQ_CANCEL)
-    begin
+    if (!find_request(
+            mark, held, SIDE_BID, cancel_entry
+        ) || cancel_entry.req.kind != REQ_CANCEL) begin
       fail($sformatf("ack at +%0d: no cancel of the held bid", ack_cycle - update_cycle));
       continue;
     end
@@ -174,14 +182,20 @@ task automatic test_release_beat_order();
     if (release_cycle == direct_cycle) same_seen++;
     release_first = cancel_entry.valid_cycle < new_entry.valid_cycle;
     if (release_first != (release_cycle <= direct_cycle)) begin
-      fail($sformatf("ack at +%0d: cancel valid in %0d, new valid in %0d, expected the %s first",
-                     ack_cycle - update_cycle, cancel_entry.valid_cycle - update_cycle,
-                     new_entry.valid_cycle - update_cycle,
-                     (release_cycle <= direct_cycle) ? "cancel" : "new"));
+      fail($sformatf(
+           "ack at +%0d: cancel valid in %0d, new valid in %0d, expected the %s first",
+           ack_cycle - update_cycle,
+           cancel_entry.valid_cycle - update_cycle,
+           new_entry.valid_cycle - update_cycle,
+           (release_cycle <= direct_cycle) ? "cancel" : "new"
+           ));
     end
-    note($sformatf("ack at +%0d: cancel valid at +%0d, new valid at +%0d",
-                   ack_cycle - update_cycle, cancel_entry.valid_cycle - update_cycle,
-                   new_entry.valid_cycle - update_cycle));
+    note($sformatf(
+         "ack at +%0d: cancel valid at +%0d, new valid at +%0d",
+         ack_cycle - update_cycle,
+         cancel_entry.valid_cycle - update_cycle,
+         new_entry.valid_cycle - update_cycle
+         ));
   end
   if (same_seen == 0) fail("no cancel joined the release queue in the resolution cycle of the new");
   sb.final_check(cycle);
@@ -190,7 +204,7 @@ endtask
 // Limit pull of a live bid in the resolution cycle of an update that cancels it. The cancel
 // leaves with no cancel after ack, so its ack drops nothing.
 task automatic test_pull_meets_decision();
-  int unsigned        instruments[$];
+  int unsigned        instruments    [$];
   record_t            rec;
   book_t              book;
   longint             update_cycle;
@@ -225,11 +239,17 @@ task automatic test_pull_meets_decision();
     // The pull of a fill in f lands in the resolution of f + 3
     if (fill_cycle + 3 == update_cycle + 21) same_seen++;
     read_counter(CNT_DROPPED, dropped_after);
-    note($sformatf("fill at +%0d: dropped moved by %0d", fill_cycle - update_cycle,
-                   dropped_after - dropped_before));
+    note($sformatf(
+         "fill at +%0d: dropped moved by %0d",
+         fill_cycle - update_cycle,
+         dropped_after - dropped_before
+         ));
     if (dropped_after != dropped_before) begin
-      fail($sformatf("fill at +%0d: dropped moved by %0d with no cancel after ack",
-                     fill_cycle - update_cycle, dropped_after - dropped_before));
+      fail($sformatf(
+           "fill at +%0d: dropped moved by %0d with no cancel after ack",
+           fill_cycle - update_cycle,
+           dropped_after - dropped_before
+           ));
     end
   end
   if (same_seen == 0) fail("no pull landed in the resolution cycle of its update");
