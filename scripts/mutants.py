@@ -225,10 +225,13 @@ def draw(args: argparse.Namespace) -> int:
     lines = []
     for path in files:
         relative = path.relative_to(ROOT).as_posix()
+        text = [line.strip() for line in path.read_text(encoding="utf-8").splitlines()]
+
+        # Skip a line whose text stands twice, because its row could not follow it
         for number, span in candidates(path).items():
-            spans[(relative, number)] = span
-        count = len(path.read_text(encoding="utf-8").splitlines())
-        lines += [f"{relative}:{number}" for number in range(1, count + 1)]
+            if text.count(text[number - 1]) == 1:
+                spans[(relative, number)] = span
+        lines += [f"{relative}:{number}" for number in range(1, len(text) + 1)]
     source = Path(args.build) / "mutants" / "random-source"
     source.parent.mkdir(parents=True, exist_ok=True)
     source.write_bytes(random.Random(args.seed).randbytes(1 << 20))
