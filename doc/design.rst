@@ -4,9 +4,11 @@ Tamarack-MMQG design
 The engine is one fixed-latency pipeline on one clock (575 MHz, 1.739 ns). Every book update is
 accepted in one cycle, passes every stage exactly once and in arrival order, and leaves its
 requests in the output register at the end of cycle 22, so the first request beat of an update is
-valid in cycle 23 against a limit of 24. Nothing in the pipeline stalls. Fills, acks and the
-configuration port have short paths of their own that meet the pipeline at fixed stages, and the
-decision unit applies all of their effects at one resolution point in cycle 21.
+valid in cycle 23 against a limit of 24. Nothing in the pipeline stalls. In a cycle without a book
+beat, the ingress can inject a replay of an instrument's stored book instead, which then passes
+the pipeline like any update. Fills, acks and the configuration port have short paths of their
+own that meet the pipeline at fixed stages, and the decision unit applies all of their effects at
+one resolution point in cycle 21.
 
 You can read this document beside the interface specification, which gives the behavior at the
 ports. This document describes how the RTL produces it.
@@ -22,8 +24,8 @@ Units
      - Modules
      - State it owns
    * - Ingress and instrument state
-     - ``tmq_ingress``
-     - Sequence RAM, initialization sweep
+     - ``tmq_ingress``, ``tmq_ingress_replay``
+     - Sequence RAM, book store, replay prefetch register, initialization sweep
    * - Reciprocal
      - ``tmq_recip``, ``tmq_recip_coeff_pkg``
      - Coefficient table (generated constant)
@@ -32,13 +34,14 @@ Units
      - None beyond its pipeline
    * - Inventory and skew
      - ``tmq_inventory``, ``tmq_inventory_fill``
-     - Position RAMs A and B
+     - Position RAMs A and B, limit check of the fill path
    * - Tick and constraint
      - ``tmq_constraint``
      - None beyond its pipeline
    * - Quote decision and throttle
      - ``tmq_decision`` and ``tmq_decision_*``
-     - Slots, live-quote RAMs, token RAM, global bucket, per-side flags
+     - Per-side control flops, quote data RAMs, token RAM, global bucket, replay bits and
+       starved marks, request queues
    * - Configuration and commit
      - ``tmq_config`` and ``tmq_config_*``
      - Registers, counters, configuration slices, bank select, staged bits, generation, kill
@@ -70,11 +73,11 @@ one 32-bit add (1.1 ns) plus selection. The estimates are those of the unit sect
      - Estimate
    * - 0
      - ingress
-     - input register
+     - input register, loaded with the book beat or the held replay
      - 0.1 ns
    * - 1
      - ingress
-     - sequence RAM read, bank select and generation sampled, ``upd_t`` out
+     - sequence RAM read, bank select and generation sampled, entry report, ``upd_t`` out
      - 0.5 ns
    * - 2
      - ingress
@@ -88,9 +91,13 @@ one 32-bit add (1.1 ns) plus selection. The estimates are those of the unit sect
      - inventory
      - position RAM B read (snapshot), inventory slice read
      - 0.3 ns
+   * - 2
+     - decision
+     - token RAM and decision slice read, addressed from the stage 1 context
+     - see the decision section
    * - 3
      - ingress
-     - stale and gap verdict, sequence RAM write, ``verdict_t`` out
+     - stale and gap verdict, sequence RAM and book store write, stale report, ``verdict_t`` out
      - 0.4 ns
    * - 3
      - fair value
@@ -136,26 +143,31 @@ one 32-bit add (1.1 ns) plus selection. The estimates are those of the unit sect
      - constraint
      - price times M (two stages), quotient times tick (two stages), exact correction
      - 1.5 ns
+   * - 17 to 19
+     - decision
+     - token refill bounds, alongside the constraint unit
+     - see the decision section
    * - 18
      - constraint
      - range and collar checks, side enables, ``cons_t`` out
      - 1.2 ns
    * - 19
      - decision
-     - live-quote and token RAM reads, slot compare, decision slice read
-     - 0.7 ns
+     - quote data RAM read (both entries of both sides)
+     - see the decision section
    * - 20
      - decision
-     - compares against every live value the resolution can meet, bucket refill, fill window
+     - forwarding of the quote writes, move compares, fill window, side state read, token
+       options
      - see the decision section
    * - 21
      - decision
-     - resolution of acks, fills, decisions and kill
+     - resolution of the ack, fill, limit pull, decision, scanner and kill withdrawal
      - see the decision section
    * - 22
      - decision
      - send selection into the output register
-     - 1.5 ns
+     - see the decision section
 
 
 Ingress and instrument state
@@ -165,20 +177,25 @@ The ingress takes one book update per cycle and never stalls. Each update is reg
 handshake, looks up the sequence state of its instrument, and leaves the unit twice: as ``upd_o``
 at the end of cycle 1, carrying the book, the bank select of its instrument and the generation,
 and as ``verdict_o`` at the end of cycle 3, carrying the stale and gap flags. Stage 1 samples
-``bank_select_i`` and ``generation_i``, so an update handshaked in cycle *u* sees the values
-present in cycle *u* + 1.
+``bank_select_i`` and ``generation_i``, so an update entering in cycle *u* sees the values
+present in cycle *u* + 1. In a cycle without a book handshake, the stage 0 register can take a
+replay instead (`Book store and replays`_). The entry cycle *u* of an update is then the cycle of
+its handshake or of its injection, and everything below counts from it.
 
 The sequence RAM holds one entry per instrument: a seen bit and the last accepted sequence
 number (1,024 x 33 bits). The difference ``seq - last`` is taken as a signed 32-bit number, so
-sequence numbers may wrap. The first update after reset is always accepted. After that an update
-with a difference of zero or less is stale and leaves the RAM unchanged, and one with a
-difference above one is accepted and flagged as a gap.
+sequence numbers may wrap. The first update after reset is always accepted. After that a book
+update with a difference of zero or less is stale and leaves the RAM unchanged, and one with a
+difference above one is accepted and flagged as a gap. A replay passes only when the seen bit is
+set and the difference is exactly zero, so it carries the last accepted record of its
+instrument. Otherwise it is stale. A replay never writes the sequence RAM or the book store and
+is never flagged as a gap.
 
 Pipeline
 ~~~~~~~~
 
-The delay estimates are for the slow corner. Stage 2 is the latest path found by synthesis, which
-also met a 0.9 ns clock on this unit alone. The other figures are estimated from logic depth.
+The delay estimates are for the slow corner, from logic depth. The synthesis figures of the unit
+are given in `Synthesis`_.
 
 .. list-table::
    :header-rows: 1
@@ -190,30 +207,32 @@ also met a 0.9 ns clock on this unit alone. The other figures are estimated from
      - Estimate
    * - 0
      - *u*
-     - book loaded every cycle, qualified by the handshake in ``valid_s0``
-     - ``book_s0``, ``valid_s0``
+     - book beat on a handshake, otherwise the held replay, loaded every cycle and qualified by
+       ``valid_s0``
+     - ``book_s0``, ``valid_s0``, ``replay_s0``
      - 0.1 ns
    * - 1
      - *u* + 1
-     - sequence RAM read address, 1,024-to-1 bank select mux, generation and the instrument
-       compare with update *u* - 2
+     - entry report, sequence RAM read address, 1,024-to-1 bank select mux, generation and the
+       instrument compare with update *u* - 2
      - ``upd_s1`` (``upd_o``), ``older_same_s1``
      - 0.5 ns
    * - 2
      - *u* + 2
      - RAM output (0.22 ns clock to output and the row mux), bypass of update *u* - 2, and two
        32-bit differences (against update *u* - 1 and against the older state)
-     - ``diff_prev_s2``, ``diff_older_s2``, ``older_seen_s2``, ``prev_same_s2``
+     - ``diff_prev_s2``, ``diff_older_s2``, ``older_seen_s2``, ``prev_same_s2``, the levels and
+       sequence number for the book store
      - 0.76 ns
    * - 3
      - *u* + 3
-     - choice of difference, zero, sign and one detection, the stale and gap flags, the RAM write
-       and the gap event
-     - ``verdict_s3`` (``verdict_o``), ``accept_s3``
+     - choice of difference, zero, sign and one detection, the stale and gap flags, the sequence
+       RAM and book store writes, the stale report and the gap event
+     - ``verdict_s3`` (``verdict_o``), ``write_s3``
      - 0.35 ns
 
-An accepted update writes ``{1, seq}`` at the end of cycle *u* + 3. The read of a later update
-*v* is issued in cycle *v* + 1 and sees every write that landed at the end of cycle *v* or
+An accepted book update writes ``{1, seq}`` at the end of cycle *u* + 3. The read of a later
+update *v* is issued in cycle *v* + 1 and sees every write that landed at the end of cycle *v* or
 earlier. The two younger updates are covered by forwarding:
 
 .. list-table::
@@ -223,30 +242,96 @@ earlier. The two younger updates are covered by forwarding:
      - Where update *u* finds its state
    * - *u* - 1
      - The difference against its sequence number is formed in stage 2 and chosen in stage 3 if
-       *u* - 1 was accepted, which by then is a register.
+       *u* - 1 wrote, which by then is a register.
    * - *u* - 2
-     - The stage 3 register replaces the RAM output in stage 2 if *u* - 2 was accepted.
+     - The stage 3 register replaces the RAM output in stage 2 if *u* - 2 wrote.
    * - *u* - 3 and older
      - The RAM read.
 
-A stale update in between is skipped, because it writes nothing and its accept bit is low. The
-instrument compare for *u* - 2 is made in stage 1 so that only an AND gate sits in front of the
-stage 2 subtractor.
+A stale update or a replay in between is skipped, because it writes nothing and its write bit is
+low. The instrument compare for *u* - 2 is made in stage 1 so that only an AND gate sits in front
+of the stage 2 subtractor.
+
+Book store and replays
+~~~~~~~~~~~~~~~~~~~~~~
+
+``tmq_ingress_replay`` keeps the book store and the prefetch register. The book store holds, for
+every instrument, a seen bit, the sequence number and the six levels of the latest book update
+with verdict accepted or gap (1,024 x 417 bits, 1R1W). The stage 3 write of the sequence RAM
+writes it too, at the end of *u* + 3, from the stage 2 registers. The initialization sweep clears
+it, so an instrument without a book update since reset has its seen bit clear.
+
+The decision unit offers one instrument at a time on the pick handshake
+(``replay_pick_valid_i``, ``replay_pick_ready_o``). The ingress is ready when the sweep is over
+and the prefetch register is empty and not being loaded. A replay then runs as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Replay path
+   * - *p*
+     - Pick handshake. The book store is read at the picked instrument. A store write of the
+       same instrument in this cycle is remembered, because the read returns the old record.
+   * - *p* + 1
+     - The record arrives. It is held from *p* + 2 only if its seen bit is set and no write of
+       its instrument landed in *p* or *p* + 1.
+   * - *p* + 2 on
+     - The held record is injected into the stage 0 register in the first cycle without a book
+       handshake, with the replay mark. A store write of its instrument while it waits discards
+       it.
+
+The ingress is ready for the next pick in the cycle after the injection, so at most one replay
+enters every three cycles. ``book_ready_o`` never depends on the replay path. A pick that is
+discarded leaves the replay bit set in the decision unit, which offers the instrument again
+later.
+
+A held record cannot be older than the book store, but a book update that entered in *u* - 3 to
+*u* - 1 has not yet written the store when the replay enters in *u*. The sequence check catches
+exactly that case, because the replay's sequence number then differs from the last accepted
+one.
+
+Reports to the decision unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Port
+     - Seen in cycle
+     - Contents
+   * - ``entry_o``
+     - *u* + 1
+     - Instrument of every entry, book update or replay, taken from the stage 0 register. The
+       decision unit clears the replay bit as of cycle *u*.
+   * - ``replay_drop_o``
+     - *u* + 3
+     - Instrument of every stale book update and every dropped replay. The decision unit sets
+       the replay bit again at the end of *u* + 3.
+   * - ``upd_o.ctx.replay``
+     - *u* + 2
+     - Replay mark, carried with the update to the decision unit
+
+A testbench takes replay entry cycles from ``entry_o``: a report in *u* + 1 without a book
+handshake in *u* is a replay that entered in *u*.
 
 Initialization
 ~~~~~~~~~~~~~~
 
 After reset is released, ``init_active_o`` stays high for 2,048 cycles while ``init_index_o``
-counts from 0 to 2,047. The ingress zeroes the sequence RAM at the indices below the instrument
-count. ``book_ready_o`` is low during reset and during the sweep, and rises in the first cycle in
-which ``init_active_o`` is low.
+counts from 0 to 2,047. The ingress zeroes the sequence RAM and the book store at the indices
+below the instrument count. ``book_ready_o`` is low during reset and during the sweep, and rises
+in the first cycle in which ``init_active_o`` is low.
 
 Events
 ~~~~~~
 
-``events_o.accepted`` is 1 in every cycle with a book handshake, and ``events_o.gap`` is 1 in
-stage 3 of an update flagged as a gap. Both are combinational, so you should register
-``events_o`` before summing it into the counters. Every other field is zero.
+``events_o.accepted`` is 1 in every cycle with a book handshake and ``events_o.replays`` in every
+cycle with an injection. ``events_o.gap`` and ``events_o.replay_dropped`` are 1 in stage 3 of a
+book update flagged as a gap and of a dropped replay. All four are combinational, so you should
+register ``events_o`` before summing it into the counters. Every other field is zero.
 
 RAM wrappers
 ~~~~~~~~~~~~
@@ -280,14 +365,20 @@ read the behavioral models in ``rtl/macros/``.
      - 2
      - ``fakeregfile_128x64``, 8 x 1
      - 16
-   * - Live quote
-     - 1,024 x 128
+   * - Book store
+     - 1,024 x 417
      - 1R1W
      - 1
-     - ``fakeregfile_128x64``, 8 x 2
-     - 16
+     - ``fakeregfile_128x64``, 8 x 7
+     - 56
+   * - Quote data (two entries per side, three copies)
+     - 1,024 x 64
+     - 1R1W
+     - 12
+     - ``fakeregfile_128x64``, 8 x 1
+     - 96
    * - Token bucket
-     - 1,024 x 56
+     - 1,024 x 48
      - 1R1W
      - 1
      - ``fakeregfile_128x64``, 8 x 1
@@ -316,11 +407,17 @@ read the behavioral models in ``rtl/macros/``.
      - 2
      - ``fakeram7_2048x39``, 1 x 2
      - 4
+   * - Fill slice
+     - 2,048 x 32
+     - 1RW
+     - 2
+     - ``fakeram7_2048x39``, 1 x 1
+     - 2
 
-In all, the design places 48 ``fakeregfile_128x64`` (about 13,200 um2) and 38
-``fakeram7_2048x39`` (about 127,400 um2), by the Liberty areas. The wider configuration slices
+In all, the design places 184 ``fakeregfile_128x64`` (about 50,600 um2) and 40
+``fakeram7_2048x39`` (about 134,200 um2), by the Liberty areas. The wider configuration slices
 waste little of the 39-bit macro width (273 bits for 260, exactly 390 for 390), while the
-33-bit and 56-bit 1R1W arrays leave part of each 64-bit register file unused.
+33-bit, 48-bit and 417-bit 1R1W arrays leave part of their 64-bit register files unused.
 
 
 Fair value and reciprocal
@@ -469,13 +566,28 @@ A fill handshaked in cycle *f* moves through the fill path as follows.
      - RAM A returns the old position. If the previous cycle wrote the same instrument, that
        value is forwarded instead, because the RAM read ran alongside the write. The fill
        quantity is added with saturation at -2^31 and 2^31-1, and the sum is written into both
-       RAMs at the end of the cycle. ``fill_evt_o`` is asserted.
+       RAMs and into the forwarding register at the end of the cycle. ``fill_evt_o`` is
+       asserted, and the fill slice is read at {bank select in *f* + 1, instrument}.
    * - *f* + 2
-     - Both RAMs hold the new position.
+     - Both RAMs hold the new position. The soft limit arrives from the fill slice, and the new
+       position, taken from the forwarding register, is compared with +soft_limit and
+       -soft_limit in parallel, on 34 bits.
+   * - *f* + 3
+     - ``pull_evt_o`` names the instrument and its exposure-increasing side when the position
+       is past the limit: the bid when it is above +soft_limit, the ask when it is below
+       -soft_limit. The decision unit applies the pull at step 3 of its resolution in this
+       cycle.
 
 Only the write of the previous cycle needs forwarding: a write two or more cycles earlier has
 landed before the read. Fills of +5 and +3 in consecutive cycles of one instrument therefore
 leave +8.
+
+The limit pull is the fill path's own check, so the limits hold even while no update of the
+instrument can pass the pipeline. It reads ``fill_slice_t`` (the soft limit alone) through a
+read port of its own on ``tmq_config``, kept in two copies like every slice, so it never competes
+with the pipeline's reads. The bank select of cycle *f* + 1 chooses the record, and stage writes
+only reach the inactive bank, so the read always finds a committed record. Position loads and
+read-backs read no slice and pull nothing.
 
 A position command arrives as a one-cycle pulse in cycle *c*. ``fill_ready_o`` is low in that
 cycle, so a waiting fill is taken in *c* + 1 or later. A load writes its value at the end of
@@ -843,7 +955,7 @@ Configuration and commit
 ------------------------
 
 The configuration unit (``tmq_config``) holds the registers behind the AXI4-Lite
-port, the staging window, the derivation engine, the four configuration slice
+port, the staging window, the derivation engine, the five configuration slice
 stores and the commit state. It is split into a register and command top
 level and six submodules.
 
@@ -1060,6 +1172,9 @@ stage write.
    * - dec_slice_t
      - 45
      - 2 fakeram7_2048x39
+   * - fill_slice_t
+     - 32
+     - 1 fakeram7_2048x39
 
 The initialization sweep writes zero into both copies of every slice at
 ``init_index_i``. The store registers the sweep control, so the last entry is
