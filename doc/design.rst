@@ -750,206 +750,316 @@ At 8 bits the base case did not finish within 5 minutes, so no wider proof was r
 Quote decision and throttle
 ---------------------------
 
-The unit takes the constrained quote of every update at the end of cycle 18, decides each side
-against the live quote or the request in flight, and changes all of its state at one resolution
-point in cycle 21. Every value the resolution could need is compared in cycle 20 against each value
-that the ack path or the previous update can leave behind, so the resolution only selects among
-finished compares.
+The unit takes the constrained quote of every update at the end of cycle 18 and decides each of
+its two sides at the resolution in cycle 21. Each of the 2,048 sides is tracked on its own, with
+its index {instrument, side} as the slot number of its requests. The control state of a side is
+a set of flops, and its quote data (price and quantity) sits in RAM in two entries, one for the
+live quote and one for the request in flight, with a pointer flop that says which is which. The
+ack path, the fill path, the limit pull, the owed-cancel scanner and the kill withdrawal all
+change the same state, and every change is made at the resolution in the order that the
+interface specification gives (Decision, Resolution). Stages 19 and 20 compare the desired quote
+with every value that the resolution could pick, so stage 21 selects among finished compares.
 
 Modules
 ~~~~~~~
 
-==========================  ====================================================================
-Module                      Contents
-==========================  ====================================================================
-tmq_decision                Stages 19 and 20, live-quote RAMs, fill window, ack and fill
-                            registers, kill drain, event registers
-tmq_decision_pkg            Slot, request, pending and view types
-tmq_decision_resolve        Ack check and effects, side views, actions, resources, decisions,
-                            scanner gate, descriptors of the last resolution
-tmq_decision_slots          64 slots in flops, per-slot update of every step, kill conversion,
-                            free count and free-slot picks
-tmq_decision_flags          Live, refresh and owed flags, 2,048 bits each
-tmq_decision_tokens         Bucket RAM, bucket candidates, global bucket, cycle counters
-tmq_decision_output         Direct queue (4), release queue (64), budget terms, output register
-tmq_decision_scanner        Chunk walk over the owed flags, scanner copy of the live-quote RAMs
-==========================  ====================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Contents
+   * - ``tmq_decision``
+     - Stages 19 and 20, threshold delay line, fill window, ack and fill registers, early
+       compares of the ack and fill against the update, kill and drain, event register
+   * - ``tmq_decision_pkg``
+     - Side state, side writes and marks, stage 20 view, decision record, quote write, ack
+       step, the pull of one side
+   * - ``tmq_decision_sides``
+     - Control flops of the 2,048 sides, merge of every step's writes, five read ports, owed
+       sides of one chunk for the scanner, live and busy reductions
+   * - ``tmq_decision_quotes``
+     - Quote data RAMs of the pipeline, the ack path and the scanner, delayed write, forwarding
+       of the two resolutions that the stage 19 read misses
+   * - ``tmq_decision_resolve``
+     - Ack step, views of the bid and ask, actions and decisions, scanner step, kill
+       withdrawal, side and quote writes, requests, replay sets, outcome and events
+   * - ``tmq_decision_output``
+     - Direct queue (4), release queue (16), budget terms, kill withdrawal, output register,
+       sent marks
+   * - ``tmq_decision_scanner``
+     - Owed-cancel scanner: chunk walk, pick, candidate, sweep count
+   * - ``tmq_decision_tokens``
+     - Token RAM, refill bounds, take options, write-back, idle marks, global bucket, cycle
+       counters
+   * - ``tmq_decision_replay``
+     - Replay bits, replay scanner and pick handshake, starvation epoch and starved marks
 
 Storage
 ~~~~~~~
 
-=====================  ===================  ===========================  =========================
-Storage                Size                 Writer                       Readers
-=====================  ===================  ===========================  =========================
-Live quote, per side   2 x 1,024 x 64       ack step                     stage 19
-Live quote, scanner    2 x 1,024 x 64       ack step (same writes)       scanner
-Bucket RAM             1,024 x 48           resolution, one cycle late   stage 19
-Slots                  64 x 297 flops       resolution, output stage     stages 19, 20, resolution
-Flags                  3 x 2,048 flops      resolution                   resolution, scanner
-=====================  ===================  ===========================  =========================
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 28 28
 
-The RAM wrapper has no write mask, so the live quote is kept in one RAM per side, and the scanner has
-a copy of both because the pipeline reads the first pair in every cycle. The bucket RAM is written
-one cycle after the resolution to keep the late take count off the macro pins, and the stage 20
-lookup forwards the last two writes.
+   * - Storage
+     - Size
+     - Writer
+     - Readers
+   * - Per-side control
+     - 2,048 x 10 flops
+     - resolution (five whole-side writes in step order), limit pull, fill refresh, port
+       handshake
+     - five read ports (bid, ask, ack, scanner candidate, withdrawal), scanner chunk,
+       reductions
+   * - Quote data, pipeline
+     - 4 RAMs, 1,024 x 64
+     - resolution, one cycle late
+     - stage 19
+   * - Quote data, ack path and scanner
+     - 8 RAMs, 1,024 x 64
+     - the same writes
+     - ack path (cycle a+1), scanner pick
+   * - Token RAM
+     - 1,024 x 48
+     - write-back register, one cycle after the resolution
+     - stage 2
+   * - Idle marks
+     - 2 x 1,024 flops
+     - resolution, idle tick
+     - stage 20
+   * - Global bucket
+     - 24-bit level
+     - every cycle
+     - resolution
+   * - Replay bits
+     - 1,024 flops, with the sets of the last cycle (1,024)
+     - fill, commit, decision, ack path, withdrawal, ingress stale report, entry (clear)
+     - replay scanner
+   * - Starvation
+     - armed and starved marks, 2 x 1,024 flops
+     - epoch tick, entry (clear)
+     - scanner chunk, ack path, scanner candidate
+   * - Request queues
+     - direct 4 x 129, release 16 x 133 flops
+     - resolution (direct, release), ack path and scanner (release)
+     - output stage
+
+The ten control bits of a side are: in flight, sent (the request's beat has handshaked), cancel
+(the request in flight is a cancel), live, pointer, refresh, owed, forced, cancel after ack and
+requote after ack. The quote data is kept in one RAM per side and entry, because the RAM wrapper
+has no write mask, and the RAMs are copied for the ack path and the scanner so that each has a
+read port of its own in every cycle. The live quote of a side is entry ``pointer``, and the
+request in flight is the other entry. The resolution writes the desired quote of every side that
+is not in flight into the entry that is not live, whatever it decides, so a new or replace
+issued in that cycle finds its data there. An accepted new or replace flips the pointer, and the
+ack path never writes quote data.
 
 Stages
 ~~~~~~
 
-Delays are from the unit synthesized alone for the ASAP7 slow corner with the period left free
-(-tradeoff 3). The first column is static timing of that netlist without wires, the second the
-synthesis estimate with wires. Two such builds of nearly the same text found 1,478 ps and 1,625 ps
-for the whole unit.
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
 
-=========  ==================================================  ===========  ===================
-Stage      Work                                                Logic (ps)   Layout estimate
-=========  ==================================================  ===========  ===================
-19         RAM reads, slice read, 64-slot compare per side,    440          under 700
-           instrument compares with what resolves meanwhile
-20         match correction, indexed read of the slot,         1,420        up to 1,625
-           four compares per side (live, request, pending,
-           previous update), bucket candidates, fill window
-21         ack check and effects, views, actions, bid and      1,425        up to 1,600
-           ask with the ask computed for each bid outcome,
-           scanner gate, slot, flag and queue writes
-22         output choice and output register                   1,250        under 1,500
-scanner    chunk copy, lowest owed side, RAM read, attempt     1,230        under 1,500
-=========  ==================================================  ===========  ===================
+   * - Stage
+     - Work
+   * - 2
+     - Token RAM read and decision slice read, at the instrument of the stage 1 context. The
+       write-back of the token RAM landing in the same cycle is kept aside.
+   * - 3 to 19
+     - The bucket travels with the update, replaced by every write-back of its instrument.
+   * - 17 to 19
+     - Refill bounds: the deficits (D - j) * s of the first and second token (17), the limits
+       t + (D - j) * s (18), and each limit less 0, 1 and 2 steps of the update one cycle ahead
+       (19).
+   * - 19
+     - Quote data read, both entries of both sides, at the instrument of ``cons_t``. The
+       threshold of the decision slice reaches stage 20 through a delay line.
+   * - 20
+     - Forwarding of the two quote writes that the read missed. Move compares of each desired
+       quote with both entries and with the desired quote of the update one cycle ahead. Fill
+       window. Read of the bid and ask state. Ack and fill compares against the instrument,
+       starved marks of the ack and the scanner candidate. Token options for the update's own bucket and for each take
+       count of the update one cycle ahead.
+   * - 21
+     - Resolution: ack step, views of both sides, bid then ask, scanner step, kill withdrawal.
+       Side writes, quote write, queue pushes, token take and write-back, replay sets, events.
+   * - 22
+     - Output register loaded from the release or the direct head, kill withdrawal at the
+       direct head.
 
-These measures keep the resolution short:
-
-- The ack check compares instrument and side one cycle early and only tests busy and sent in cycle
-  21. The bank select is also read one cycle early.
-- An allocation is written into its free slot in every cycle, and only the busy bit waits for the
-  decision. The bid takes the lowest free slot, the ask the highest, the scanner the second lowest.
-- The ask is decided for each of the four ways the bid can use slots, tokens and beats, then
-  selected.
-- The budget terms come from registers (queue count, age of the head, guard).
-- The kill conversion works on the slots as the ack and fill steps leave them, in parallel with the
-  decision, which is idle under the kill.
-- Drops are counted one cycle late from registered vectors, and events are registered.
-
-At the fixed 1,739 ps clock the default synthesis run of the unit alone reports the clock missed by
-320 ps. It then builds the stage 20 compares and the bucket candidates as slow chains, while the runs
-with a free period build them as fast compares. The stage 20 compares and the bucket candidates are
-the paths to watch in the full build.
-
-Proof
-~~~~~
-
-The SymbiYosys harness of the decision unit (``formal/decision``) instantiates ``tmq_decision``
-at a reduced size through ``CFG``: 2 instruments and 4 slots for ``prove`` and ``cover``, 4
-instruments and 8 slots for ``prove_wide``, with a slot reserve of 1 in both. After reset the
-harness runs an initialization sweep of 2 x ``CFG.instruments`` cycles. From then on every input
-is free in every cycle, subject only to the following assumptions:
-
-* reset is applied in the first cycle only,
-* during the sweep no update, fill or ack arrives, and the kill, generation and bank selects keep
-  their reset values,
-* updates and fills name a configured instrument, and desired prices, sizes and the threshold
-  are below 16,
-* an ack beat that is not accepted holds valid and its data until the handshake,
-* the generation steps by at most 1 per cycle, and the bank selects change only in a cycle in
-  which it steps,
-* the configuration slice arrives one cycle after the read, with any value.
-
-Every other field of an update (valid, stale, mode off, fair, enables, generation, sequence,
-bank) is free. Acks carry any slot (including slots beyond the table), instrument, side and
-status. The kill input, ``req_ready_i`` and the global bucket settings are free after the sweep.
-
-Yosys reads the unit in a first pass with ``--ignore-assertions``, because read_slang refuses the
-implications of the unit's own concurrent assertions. The wrapper read in that pass brings the slot
-table, the send queues, the flags and the resolution's actions out to ports. The harness reads
-them in a second pass and states each property as immediate assertions over registered history.
-The unit's concurrent assertions are therefore not part of the proof. They run in simulation only.
+Stage 20 computes the move test (size differs, or price differs by at least the threshold) as
+two three-operand differences, desired minus reference minus threshold and the reverse, so each
+direction is one carry chain. It does so against every quote the resolution can compare with:
 
 .. list-table::
    :header-rows: 1
    :widths: 35 65
 
-   * - Property
-     - Statement
-   * - One side per slot
-     - No two busy slots that are not voided hold the same instrument and side.
-   * - Slot count
-     - The busy slots plus the free count equal ``CFG.slots``.
-   * - Good ack
-     - An ack handshaked in cycle a whose slot is busy and sent with the ack's instrument and
-       side in cycle a+2 leaves that slot free in a+3, or queued with its released request and
-       the same instrument and side.
-   * - Foreign ack
-     - An ack that finds its slot sent for another instrument or side in a+2 leaves the slot
-       busy and sent, with the same instrument and side.
-   * - Request stream
-     - ``req_valid_o`` that is not accepted stays high with ``req_o`` unchanged in the next cycle.
-   * - Kill
-     - With ``kill_i`` high in cycles t-3 to t, a beat that becomes valid in t is a cancel. For
-       a KILL write in cycle k, ``kill_i`` rises in k+1, so this is the bound of k+4.
-   * - Cancel kept
-     - A cancel decided at a resolution leaves its side owed, or a busy slot of that side holding
-       a cancel request or a pending cancel, in the next cycle.
+   * - Write of the quote data
+     - How the update resolving in *t* sees it
+   * - Resolution *t* - 4 or earlier
+     - In the RAM read at stage 19 (cycle *t* - 2)
+   * - Resolution *t* - 3
+     - Forwarded in stage 20 from the write register of the cycle before (``older_q``), because
+       its RAM write lands in the cycle of the read
+   * - Resolution *t* - 2
+     - Forwarded in stage 20 from the write register (``write_q``)
+   * - Resolution *t* - 1
+     - Compared in stage 20 with the desired quote of that update (``moved_previous``), and
+       its written quote registered in the resolution (``previous_quote_q``)
 
-The induction needs further invariants, which are proved together with the properties above.
-Every queued or voided slot is in exactly one entry of the direct or the release queue, and no
-other slot is in either. A slot is on the port exactly when the output register is valid for
-it. A busy slot names a configured instrument and carries the live flag of its side. The scanner
-position stays within the flags. During the sweep the table, queues, port and flags are empty.
+At the resolution each side knows its pointer only after the ack step, so stage 21 takes the
+compare of entry ``pointer`` for the live quote and of the other entry for the request in
+flight. Where the previous resolution wrote that entry, it takes the compare against the
+previous update instead. The ack's pointer flip therefore costs a 2-to-1 select, not a compare.
 
-The ``cover`` task shows that the properties are not vacuous: it reaches a full table, an ack
-that frees its slot, an ack that releases a pending request, a foreign ack, a replace beat, a
-cancel that ends as owed, and a new cancel beat after four cycles of ``kill_i``.
+The side state follows the same rule. Each read port reads the state flops a cycle ahead and
+applies the writes of that cycle, so the state it delivers at the resolution includes every
+step before it. Only the writes of the current cycle pass the final merge, which keeps the late
+write values off the 2,048-to-1 mux. The resolution then applies the ack, the limit pull and the
+fill's refresh to the bid and ask views with index compares made a cycle early (``ack_hit_q``,
+``fill_hit_q``).
 
-.. list-table::
-   :header-rows: 1
+The tokens are handled the same way. The option for every take count (0, 1 or 2) of the
+resolution one cycle ahead is evaluated in stage 20, and stage 21 selects it by that
+resolution's registered take count when both are of the same instrument. The write-back is
+``max(F, t) + taken * s``, with both sums formed from registers, so the take count of the
+resolution only selects among them. The written value is also the base of a resolution of the
+same instrument in the next cycle, which needs no compare.
 
-   * - Task
-     - Size
-     - Result
-     - Run time
-   * - ``prove``
-     - 2 instruments, 4 slots
-     - Passed (k-induction, depth 6)
-     - 30 s
-   * - ``prove_wide``
-     - 4 instruments, 8 slots
-     - Passed (k-induction, depth 8)
-     - 3 min
-   * - ``cover``
-     - 2 instruments, 4 slots
-     - All seven covers reached by step 12 (depth 20)
-     - 45 s
+Resolution
+~~~~~~~~~~
 
-At 8 instruments and 16 slots the base case passed to depth 8, but that depth ends inside the
-16-cycle sweep, so it shows nothing. The induction step of depth 8 had not finished after 17
-minutes (bitwuzla) and 3 minutes (yices), so this size is undecided and has no task.
-
-``make formal`` runs the ``prove`` and ``cover`` tasks. To run ``prove_wide`` as well, you add
-it to ``FORMAL_TASKS``.
-
-To check that the properties can fail, the ``prove`` task was run as a bounded check of depth 14
-against copies of the RTL with one fault each. Every fault below produced a counterexample.
+The resolution writes the state of up to five sides in one cycle, each as a whole side: the
+ack's side, the bid, the ask, the scanner's candidate and a withdrawn side, in that order. A
+later write of the same side replaces an earlier one, and each writer applies the limit pull to
+its own side, so the pull of a side that no step wrote is applied on its own. The fill's
+refresh mark and the port's sent mark are applied last, which makes a fill's set win over a
+decision's clear.
 
 .. list-table::
    :header-rows: 1
+   :widths: 20 80
 
-   * - Fault
-     - Failed property
-   * - An ack that frees its slot leaves the busy bit set
-     - Slot count, good ack (step 11)
-   * - Decisions go on under the kill
-     - Cancel kept (step 9)
-   * - A throttled cancel is not owed
-     - Cancel kept (step 11)
-   * - The output register loads while it waits for ready
-     - Request stream (step 10)
-   * - Stage 19 counts only queued slots as in flight
-     - One side per slot (step 12)
-   * - The early ack check ignores the instrument
-     - Foreign ack (step 11)
-   * - The output register loads quotes under the kill
-     - One side per slot (step 11)
-   * - The same, and the kill converts no slot
-     - Kill (step 10)
+   * - Step
+     - What the resolution computes
+   * - Ack
+     - Valid when the early index check passed (slot equals {instrument, side}), the side is
+       in flight and the beat of its request handshaked no later than the ack. Live, the
+       pointer, refresh and owed as the specification's table gives. A cancel into the release
+       queue when the side is live and has cancel after ack, or the kill is in effect, or the
+       instrument is marked starved, and owed when the queue is full. Replay set on every reject
+       and on requote after ack outside the kill.
+   * - Fill
+     - Refresh of its side and the replay bit of its instrument, from the fill registered in
+       *f* + 1.
+   * - Limit pull
+     - On the side ``pull_evt_i`` names: forced cancel after ack when in flight, forced owed
+       when live and not in flight.
+   * - Decision
+     - The bid, then the ask with the bid's beat and token counted. A side not in flight acts
+       against the live quote and is issued, throttled or owed by tokens and budget. A side in
+       flight acts against its request and only sets the after-ack flags. A forced owed side
+       counts as disabled. Nothing is written under the kill or for a stale update.
+   * - Scanner
+     - The candidate, as the pull leaves it, is issued a cancel when it is live, not in flight,
+       and owed or swept, its instrument is not the one being decided, and the release queue
+       held fewer than two entries counting the ack's cancel.
+   * - Withdrawal
+     - A quote withdrawn at the direct head in the cycle before leaves flight, with its
+       after-ack flags cleared and, when live, a forced owed cancel. Replay bit set.
+
+The budget of the direct requests is ``Q + k + S + G <= 2``, with Q, S and G from registers of
+the output stage (queue count, a single entry queued in the cycle before, and the release head
+aged 16 cycles), so the ask's budget adds only the bid's issue bit.
+
+Replay bits and the replay scanner
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tmq_decision_replay`` keeps one replay bit per instrument. The sets of a cycle come from the
+fill registered in *f* + 1, the decision, the ack path and the withdrawal of the resolution, from
+the ingress's stale report, and from a compare of bank select with its copy of the cycle before,
+which sees a commit's flip at the end of *c* + 1. An entry is reported by the ingress in the cycle
+after its entry cycle, so it clears the bit unless a set of the entry cycle, which the module
+keeps for one cycle, won over it.
+
+The replay scanner keeps a pointer over the 1,024 bits, divided into 16 chunks of 64. In each
+cycle it looks at the chunk of the pointer, takes the lowest set bit at or above the pointer and
+offers that instrument to the ingress. When the chunk holds none, the pointer moves to the start
+of the next chunk with a set bit, found from a 16-bit vector of non-empty chunks. The instrument
+on offer and the one that the ingress still holds are masked out, so one instrument is never in
+the replay path twice. An offer stays on the pick port until the ingress takes it.
+
+Starvation is counted in epochs of ``CFG.replay_epoch`` (256) cycles, from an 8-bit counter that
+starts at the end of the initialization sweep and ticks when it is zero. At a tick every bit that
+is set is armed, and every instrument that was armed at the tick before and had no entry since is
+marked starved. An entry clears the armed and starved marks of its instrument, and the marks
+given out already mask the entry reported in the current cycle. The marks feed three places: the scanner's chunk
+(live sides not in flight count as owed), the ack path and the scanner candidate, the last two
+read a cycle ahead with an entry of that cycle removed.
+
+Owed-cancel scanner
+~~~~~~~~~~~~~~~~~~~
+
+``tmq_decision_scanner`` walks the 32 chunks of 64 sides in order. At the start of a visit it
+takes the chunk's owed sides from ``tmq_decision_sides``: live, not in flight, and owed, or under
+the kill, or of a starved instrument. It picks the lowest one in every cycle of the visit and
+drops it from its copy of the chunk, and the next visit starts when the copy is empty (one cycle
+for an empty chunk). A side picked in cycle *c* is registered, reads its live quote from the
+scanner's copy of the RAMs and its state through a read port in *c* + 1, and is tried at the
+resolution in *c* + 2. A side that is not issued waits for the next visit of its chunk.
+
+The scanner also counts sweeps for the kill. After the kill takes effect, the first start of
+chunk 0 begins a sweep and the next one ends it.
+
+Kill
+~~~~
+
+The kill acts lazily, because no path can rewrite 2,048 sides in one cycle. The KILL register
+bit is registered once in the unit, so the kill is in effect from *k* + 2 for a write in *k*, and
+it stays in effect while the drain runs. While it is in effect:
+
+* the decision is killed: it writes no side and issues nothing,
+* the scanner's chunk counts every live side that is not in flight as owed, and its cancels are
+  forced,
+* the ack path cancels a side that is live after its ack (forced) and sets no replay bit for
+  requote after ack,
+* the output stage withdraws a new or replace at the head of the direct queue instead of loading
+  it, and the resolution of the next cycle takes the side out of flight.
+
+Because the output register can no longer load a new or replace from the end of *k* + 2, no new
+or replace beat becomes valid from *k* + 3 on. A beat already valid completes, and its ack
+cancels the side.
+
+The drain ends when KILL has been seen at 0, the scanner has finished a sweep that began after
+the kill took effect, no side is live, in flight, owed or waiting for a cancel after ack, and the
+queues and the output register are empty. The busy test is an OR over 2,048 sides, which is
+reduced through two registers (32 chunks, then one bit), so it looks at the state two cycles
+back. Nothing can become busy again while the kill is in effect and every side is idle, so the
+delay only lengthens the drain.
+
+Keeping the resolution short
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The move compares are finished in stage 20 for both entries and the previous update, and the
+  ack's pointer only selects among them.
+- The side state reaches the resolution through registered read ports that already hold the
+  writes of the cycle before. The ack's slot check, the ack and fill hits on the update's
+  instrument and the starved marks of the ack and candidate are all taken a cycle early.
+- The token options are evaluated in stage 20 for every take count of the resolution before, and
+  the refill bounds in stages 17 to 19. The token write-back adds from registers.
+- The budget terms are registers of the output stage.
+- The quote data and token writes reach their RAMs one cycle late through a register, and the
+  readers forward them, so the resolution drives no RAM pin.
+- The outcome events are registered before they leave the unit.
+
+Proof
+~~~~~
+
+The proof of the per-side tracking is described in its own subsection, which is written from the
+results of the proof run.
 
 Configuration and commit
 ------------------------
@@ -1186,8 +1296,9 @@ Synthesis
 
 ``make synth`` synthesizes the full-size design for the ASAP7 slow corner (RVT, SS) at 575 MHz
 with the RAM macros, from ``syn/tmq.sdc``. It builds for speed against the clock, because the
-default balanced build makes the wide compares of the decision unit into ripple chains and then
-misses the clock by 679 ps. The figures below come from that run.
+default balanced build makes the wide compares of the decision unit into ripple chains. The
+figures below come from that run. They are estimates of synthesis. Layout runs unit by unit with
+``make pnr``, as the README describes, and its figures are not part of this section.
 
 .. list-table::
    :header-rows: 1
@@ -1196,21 +1307,24 @@ misses the clock by 679 ps. The figures below come from that run.
    * - Figure
      - Value
    * - Cells (registers)
-     - 302,327 (49,248)
+     - 373,423 (55,996)
    * - Area, macros included
-     - 189,507 um2
+     - 237,932 um2, of which 184,789 um2 are the 40 ``fakeram7_2048x39`` and 184
+       ``fakeregfile_128x64``
    * - Period by the layout estimate of synthesis (wires, clock tree, port buffers)
-     - 1,530 ps against 1,739 ps
+     - 1,381 ps against 1,739 ps
    * - Worst slack before repair (ideal clock, fan-out wires)
-     - -103 ps, total -12.7 ns
+     - -2,099 ps, total -594.5 ns
    * - Latest path by the estimate
-     - token bucket option select in the decision unit (stage 20 to 21)
+     - ``threshold_q`` to ``s20_q`` in the decision unit (the stage 20 move compare)
 
-The figures before repair are pessimistic on nets with a large fan-out. The worst path into each
-unit before repair is listed below. Both negative figures run through nets of high fan-out (the
-ack step into the 64-slot table, with nets of 67 and 97 pins, and the position write data into 16
-register-file tiles), which the estimate meets once repair buffers are placed. Layout has not been
-run, so every timing figure here is an estimate of synthesis.
+The figures before repair are pessimistic on nets with a large fan-out, because no buffer has
+been placed on them yet. The worst path into each unit before repair is listed below. Both
+negative figures start at one register, the replay scanner's offer register in the decision
+unit. Its output drives the one-hot mask of the 1,024 replay bits, the book store address and
+the prefetch compare in the ingress, and before repair it is a single inverter driving 61 pins
+and 310 fF with a slew of 4.4 ns. The layout estimate, which sizes such nets as repair will,
+meets the clock with the latest path elsewhere.
 
 .. list-table::
    :header-rows: 1
@@ -1220,23 +1334,23 @@ run, so every timing figure here is an estimate of synthesis.
      - Worst end point
      - Slack before repair
    * - ingress
-     - ``diff_older_s2``
-     - +469 ps
+     - ``u_replay.pick_hit_q``, from the decision unit's offer register
+     - -1,288 ps
    * - reciprocal
      - ``correction_s6``
-     - +290 ps
+     - +381 ps
    * - fair value
-     - ``product_high_s8``
-     - +103 ps
+     - ``product_low_s8``
+     - +335 ps
    * - inventory
-     - position RAM A write data
-     - -47 ps
+     - ``s8_q``
+     - +248 ps
    * - constraint
      - ``s14_q``
-     - +240 ps
+     - +272 ps
    * - decision
-     - slot table, from the ack step
-     - -103 ps
+     - ``u_replay.pointer_q``, from the offer register
+     - -2,099 ps
    * - configuration
      - fair-value slice read register
-     - +147 ps
+     - +143 ps
