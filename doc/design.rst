@@ -756,8 +756,8 @@ its index {instrument, side} as the slot number of its requests. The control sta
 a set of flops, and its quote data (price and quantity) sits in RAM in two entries, one for the
 live quote and one for the request in flight, with a pointer flop that says which is which. The
 ack path, the fill path, the limit pull, the owed-cancel scanner and the kill withdrawal all
-change the same state, and every change is made at the resolution in the order that the
-interface specification gives (Decision, Resolution). Stages 19 and 20 compare the desired quote
+change the same state, and every change is made at the resolution in the order given in the
+interface specification (section Resolution). Stages 19 and 20 compare the desired quote
 with every value that the resolution could pick, so stage 21 selects among finished compares.
 
 Modules
@@ -858,36 +858,88 @@ ack path never writes quote data.
 Stages
 ~~~~~~
 
+The timing figures come from the unit synthesized alone at the slow corner against 575 MHz
+(``make synth TOP=tmq_decision THREADS=4 BUILD=build/synth_decision``). Each is the latest
+register-to-register path into the registers of the stage, timed on that run's netlist before
+repair (ideal clock, wires by fan-out), with its arrival and its slack against the 1,739 ps
+clock. Paths that start at the unit's own input ports are left out, because the constraints give
+those ports a fixed budget, while in the engine they start at registers of the other units.
+
 .. list-table::
    :header-rows: 1
-   :widths: 10 90
+   :widths: 9 45 32 14
 
    * - Stage
      - Work
+     - Latest path before repair
+     - Slack (ps)
    * - 2
      - Token RAM read and decision slice read, at the instrument of the stage 1 context. The
        write-back of the token RAM landing in the same cycle is kept aside.
+     - no register-to-register logic
+     -
    * - 3 to 19
      - The bucket travels with the update, replaced by every write-back of its instrument.
+     - 839 ps, write-back register into the carried bucket
+     - +864
    * - 17 to 19
      - Refill bounds: the deficits (D - j) * s of the first and second token (17), the limits
        t + (D - j) * s (18), and each limit less 0, 1 and 2 steps of the update one cycle ahead
        (19).
+     - 1,127 ps, step of the update ahead into the bounds
+     - +576
    * - 19
      - Quote data read, both entries of both sides, at the instrument of ``cons_t``. The
        threshold of the decision slice reaches stage 20 through a delay line.
+     - no register-to-register logic
+     -
    * - 20
      - Forwarding of the two quote writes that the read missed. Move compares of each desired
        quote with both entries and with the desired quote of the update one cycle ahead. Fill
        window. Read of the bid and ask state. Ack and fill compares against the instrument,
-       starved marks of the ack and the scanner candidate. Token options for the update's own bucket and for each take
-       count of the update one cycle ahead.
+       starved marks of the ack and the scanner candidate. Token options for the update's own
+       bucket and for each take count of the update one cycle ahead.
+     - 1,197 ps, ack register through the resolution's write into the bid and ask read port.
+       Move compare 1,173 ps (+527), token options 1,065 ps (+634)
+     - +527
    * - 21
      - Resolution: ack step, views of both sides, bid then ask, scanner step, kill withdrawal.
        Side writes, quote write, queue pushes, token take and write-back, replay sets, events.
+     - 1,246 ps, ack register into the direct queue. Side flops 1,188 ps (+513), token
+       write-back 1,178 ps (+523)
+     - +453
    * - 22
      - Output register loaded from the release or the direct head, kill withdrawal at the
-       direct head.
+       direct head. Quote data written into the RAMs from the write register.
+     - 920 ps, direct head into the output register. The RAM write address, one gate driving
+       96 macro pins, arrives at 3,499 ps (-1,810) before repair
+     - +782
+   * - ack path
+     - Cycle a+1: slot check, read of the ack's side state and of its quote data.
+     - 1,608 ps, ack register through the side read port
+     - +92
+   * - scanner
+     - Owed-cancel scanner: chunk walk and pick, then the candidate's side state and quote data
+       in the next cycle.
+     - 1,712 ps, picked side index through the side read port. Pick 1,215 ps (+486)
+     - -11
+   * - replay
+     - Replay scanner: pointer, chunk select, lowest set bit, offer. Replay bits and marks.
+     - 1,248 ps, mask of the pick that the ingress holds into the pointer. Replay bits
+       1,122 ps (+580)
+     - +455
+   * - tokens
+     - Global bucket refill, cap and take.
+     - 1,110 ps, level through refill, cap and take back into the level
+     - +614
+
+The whole unit has 255,296 cells (33,914 registers) and 64,605 um2, of which 28,620 um2 are the
+104 ``fakeregfile_128x64`` of the quote data and token RAMs. The layout estimate of the same run
+gives a period of 1,179 ps, with the latest path in the stage 20 move compare (``s19_q`` to
+``s20_q``). The only register-to-register path that misses before repair is the scanner's read
+of the side state, where one buffer drives 38 pins of the 2,048-to-1 read mux. Like the RAM write
+address in stage 22 and the offer register of the replay scanner in the full design (see
+`Synthesis`_), it is a net of high fan-out that the layout estimate meets.
 
 Stage 20 computes the move test (size differs, or price differs by at least the threshold) as
 two three-operand differences, desired minus reference minus threshold and the reverse, so each
@@ -953,8 +1005,8 @@ decision's clear.
        instrument is marked starved, and owed when the queue is full. Replay set on every reject
        and on requote after ack outside the kill.
    * - Fill
-     - Refresh of its side and the replay bit of its instrument, from the fill registered in
-       *f* + 1.
+     - Refresh of its side and the replay bit of its instrument, from the fill event of cycle
+       *f* + 1, registered once.
    * - Limit pull
      - On the side ``pull_evt_i`` names: forced cancel after ack when in flight, forced owed
        when live and not in flight.
@@ -979,7 +1031,7 @@ Replay bits and the replay scanner
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``tmq_decision_replay`` keeps one replay bit per instrument. The sets of a cycle come from the
-fill registered in *f* + 1, the decision, the ack path and the withdrawal of the resolution, from
+fill event of *f* + 1 registered once, the decision, the ack path and the withdrawal of the resolution, from
 the ingress's stale report, and from a compare of bank select with its copy of the cycle before,
 which sees a commit's flip at the end of *c* + 1. An entry is reported by the ingress in the cycle
 after its entry cycle, so it clears the bit unless a set of the entry cycle, which the module
@@ -988,7 +1040,8 @@ keeps for one cycle, won over it.
 The replay scanner keeps a pointer over the 1,024 bits, divided into 16 chunks of 64. In each
 cycle it looks at the chunk of the pointer, takes the lowest set bit at or above the pointer and
 offers that instrument to the ingress. When the chunk holds none, the pointer moves to the start
-of the next chunk with a set bit, found from a 16-bit vector of non-empty chunks. The instrument
+of the next chunk with a set bit (the current chunk last), found from a 16-bit vector of
+non-empty chunks. The instrument
 on offer and the one that the ingress still holds are masked out, so one instrument is never in
 the replay path twice. An offer stays on the pick port until the ingress takes it.
 
@@ -996,9 +1049,9 @@ Starvation is counted in epochs of ``CFG.replay_epoch`` (256) cycles, from an 8-
 starts at the end of the initialization sweep and ticks when it is zero. At a tick every bit that
 is set is armed, and every instrument that was armed at the tick before and had no entry since is
 marked starved. An entry clears the armed and starved marks of its instrument, and the marks
-given out already mask the entry reported in the current cycle. The marks feed three places: the scanner's chunk
-(live sides not in flight count as owed), the ack path and the scanner candidate, the last two
-read a cycle ahead with an entry of that cycle removed.
+given out already mask the entry reported in the current cycle. The marks feed three places:
+the scanner's chunk (live sides not in flight count as owed), the ack path and the scanner
+candidate, the last two read a cycle ahead with the entry reported in that cycle removed.
 
 Owed-cancel scanner
 ~~~~~~~~~~~~~~~~~~~
