@@ -1051,7 +1051,10 @@ is set is armed, and every instrument that was armed at the tick before and had 
 marked starved. An entry clears the armed and starved marks of its instrument, and the marks
 given out already mask the entry reported in the current cycle. The marks feed three places:
 the scanner's chunk (live sides not in flight count as owed), the ack path and the scanner
-candidate, the last two read a cycle ahead with the entry reported in that cycle removed.
+candidate. The last two read the mark a cycle ahead, to keep the 1,024-to-1 select off the
+resolution, and remove it at the resolution when the entry reported in that cycle is of the same
+instrument. A mark that a tick sets in the cycle of that read therefore reaches them one cycle
+late, and the scanner cancels such a side on a later visit.
 
 Owed-cancel scanner
 ~~~~~~~~~~~~~~~~~~~
@@ -1100,7 +1103,7 @@ Keeping the resolution short
   ack's pointer only selects among them.
 - The side state reaches the resolution through registered read ports that already hold the
   writes of the cycle before. The ack's slot check, the ack and fill hits on the update's
-  instrument and the starved marks of the ack and candidate are all taken a cycle early.
+  instrument and the starved marks of the ack and candidate are all read a cycle early.
 - The token options are evaluated in stage 20 for every take count of the resolution before, and
   the refill bounds in stages 17 to 19. The token write-back adds from registers.
 - The budget terms are registers of the output stage.
