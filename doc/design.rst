@@ -60,7 +60,7 @@ Pipeline
 --------
 
 Stage *k* is the logic between the registers at the end of cycles *k* - 1 and *k*, with cycle 0
-the book handshake. Each stage holds at most one 16 x 16 multiply (1.5 ns at the slow corner) or
+the entry cycle (the book handshake, or the injection of a replay). Each stage holds at most one 16 x 16 multiply (1.5 ns at the slow corner) or
 one 32-bit add (1.1 ns) plus selection. The estimates are those of the unit sections below.
 
 .. list-table::
@@ -313,9 +313,6 @@ Reports to the decision unit
    * - ``upd_o.ctx.replay``
      - *u* + 2
      - Replay mark, carried with the update to the decision unit
-
-A testbench takes replay entry cycles from ``entry_o``: a report in *u* + 1 without a book
-handshake in *u* is a replay that entered in *u*.
 
 Initialization
 ~~~~~~~~~~~~~~
