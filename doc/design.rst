@@ -877,14 +877,14 @@ those ports a fixed budget, while in the engine they start at registers of the o
      -
    * - 3 to 19
      - The bucket travels with the update, replaced by every write-back of its instrument.
-     - 839 ps, write-back register into the carried bucket
-     - +864
+     - 1,029 ps, write-back register into the carried bucket
+     - +673
    * - 17 to 19
      - Refill bounds: the deficits (D - j) * s of the first and second token (17), the limits
        t + (D - j) * s (18), and each limit less 0, 1 and 2 steps of the update one cycle ahead
        (19).
-     - 1,127 ps, step of the update ahead into the bounds
-     - +576
+     - 1,249 ps, step of the update ahead into the bounds
+     - +448
    * - 19
      - Quote data read, both entries of both sides, at the instrument of ``cons_t``. The
        threshold of the decision slice reaches stage 20 through a delay line.
@@ -896,47 +896,48 @@ those ports a fixed budget, while in the engine they start at registers of the o
        window. Read of the bid and ask state. Ack and fill compares against the instrument,
        starved marks of the ack and the scanner candidate. Token options for the update's own
        bucket and for each take count of the update one cycle ahead.
-     - 1,197 ps, ack register through the resolution's write into the bid and ask read port.
-       Move compare 1,173 ps (+527), token options 1,065 ps (+634)
-     - +527
+     - 1,282 ps, kill register through the resolution's write into the bid and ask read
+       port. Move compare 1,213 ps (+488), token options 1,191 ps (+511)
+     - +442
    * - 21
      - Resolution: ack step, views of both sides, bid then ask, scanner step, kill withdrawal.
        Side writes, quote write, queue pushes, token take and write-back, replay sets, events.
-     - 1,246 ps, ack register into the direct queue. Side flops 1,188 ps (+513), token
-       write-back 1,178 ps (+523)
-     - +453
+     - 1,275 ps, scanner candidate into the side flops. Direct queue 1,123 ps (+578), token
+       write-back 1,196 ps (+504)
+     - +426
    * - 22
      - Output register loaded from the release or the direct head, kill withdrawal at the
        direct head. Quote data written into the RAMs from the write register.
-     - 920 ps, direct head into the output register. The RAM write address, one gate driving
-       96 macro pins, arrives at 3,499 ps (-1,810) before repair
-     - +782
+     - 970 ps, direct head into the output register. The RAM write address, one gate driving
+       96 macro pins, arrives at 3,499 ps (-1,810)
+     - +757
    * - ack path
      - Cycle a+1: slot check, read of the ack's side state and of its quote data.
-     - 1,608 ps, ack register through the side read port
-     - +92
+     - 1,816 ps, ack register through the side read port
+     - -115
    * - scanner
      - Owed-cancel scanner: chunk walk and pick, then the candidate's side state and quote data
        in the next cycle.
-     - 1,712 ps, picked side index through the side read port. Pick 1,215 ps (+486)
-     - -11
+     - 1,840 ps, picked side index through the side read port. Walk 1,257 ps (+441)
+     - -141
    * - replay
      - Replay scanner: pointer, chunk select, lowest set bit, offer. Replay bits and marks.
-     - 1,248 ps, mask of the pick that the ingress holds into the pointer. Replay bits
-       1,122 ps (+580)
-     - +455
+     - 1,328 ps, mask of the pick that the ingress holds into the pointer. Replay bits
+       1,060 ps (+642)
+     - +371
    * - tokens
      - Global bucket refill, cap and take.
-     - 1,110 ps, level through refill, cap and take back into the level
-     - +614
+     - 1,177 ps, level through refill, cap and take back into the level
+     - +523
 
-The whole unit has 255,296 cells (33,914 registers) and 64,605 um2, of which 28,620 um2 are the
+The whole unit has 260,707 cells (33,914 registers) and 65,043 um2, of which 28,620 um2 are the
 104 ``fakeregfile_128x64`` of the quote data and token RAMs. The layout estimate of the same run
-gives a period of 1,179 ps, with the latest path in the stage 20 move compare (``s19_q`` to
-``s20_q``). The only register-to-register path that misses before repair is the scanner's read
-of the side state, where one buffer drives 38 pins of the 2,048-to-1 read mux. Like the RAM write
-address in stage 22 and the offer register of the replay scanner in the full design (see
-`Synthesis`_), it is a net of high fan-out that the layout estimate meets.
+gives a period of 1,220 ps, with the latest path in the stage 20 move compare (``threshold_q`` to
+``s20_q``). Before repair the worst slack is -141 ps and the total -1.37 ns, all of it on the
+ack path's and the scanner's reads of the side state, where one gate drives 41 to 44 pins of the
+2,048-to-1 read decode. Like the RAM write address in stage 22 and the offer register of the
+replay scanner in the full design (see `Synthesis`_), these are nets of high fan-out that the
+layout estimate meets.
 
 Stage 20 computes the move test (size differs, or price differs by at least the threshold) as
 two three-operand differences, desired minus reference minus threshold and the reverse, so each
@@ -1350,8 +1351,8 @@ Synthesis
 ``make synth`` synthesizes the full-size design for the ASAP7 slow corner (RVT, SS) at 575 MHz
 with the RAM macros, from ``syn/tmq.sdc``. It builds for speed against the clock, because the
 default balanced build makes the wide compares of the decision unit into ripple chains. The
-figures below come from that run. They are estimates of synthesis. Layout runs unit by unit with
-``make pnr``, as the README describes, and its figures are not part of this section.
+figures below come from that run and are estimates of synthesis. Layout runs unit by unit with
+``make pnr``, as the document Synthesis and layout describes, and its results are given there.
 
 .. list-table::
    :header-rows: 1
