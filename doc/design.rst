@@ -1075,7 +1075,7 @@ The kill acts lazily, because no path can rewrite 2,048 sides in one cycle. The 
 bit is registered once in the unit, so the kill is in effect from *k* + 2 for a write in *k*, and
 it stays in effect while the drain runs. While it is in effect:
 
-* the decision is killed: it writes no side and issues nothing,
+* every decision is killed and writes no side and issues nothing,
 * the scanner's chunk counts every live side that is not in flight as owed, and its cancels are
   forced,
 * the ack path cancels a side that is live after its ack (forced) and sets no replay bit for
