@@ -984,8 +984,10 @@ Resolution
 
 The resolution writes the state of up to five sides in one cycle, each as a whole side: the
 ack's side, the bid, the ask, the scanner's candidate and a withdrawn side, in that order. A
-later write of the same side replaces an earlier one, and each writer applies the limit pull to
-its own side, so the pull of a side that no step wrote is applied on its own. The fill's
+later write of the same side replaces an earlier one. The ack, decision and scanner writes
+already contain the limit pull of their side, and the pull of a side that no step wrote is
+applied on its own. A withdrawal needs none, because it leaves a live side owed and forced,
+which is all the pull would add. The fill's
 refresh mark and the port's sent mark are applied last, which makes a fill's set win over a
 decision's clear.
 
