@@ -830,7 +830,7 @@ Storage
      - every cycle
      - resolution
    * - Replay bits
-     - 1,024 flops, with the sets of the last cycle (1,024)
+     - 1,024 flops, with the sets of the last cycle and a copy of bank select (1,024 each)
      - fill, commit, decision, ack path, withdrawal, ingress stale report, entry (clear)
      - replay scanner
    * - Starvation
@@ -1038,7 +1038,7 @@ after its entry cycle, so it clears the bit unless a set of the entry cycle, whi
 keeps for one cycle, won over it.
 
 The replay scanner keeps a pointer over the 1,024 bits, divided into 16 chunks of 64. In each
-cycle it looks at the chunk of the pointer, takes the lowest set bit at or above the pointer and
+cycle in which its offer is free or taken, it looks at the chunk of the pointer, takes the lowest set bit at or above the pointer and
 offers that instrument to the ingress. When the chunk holds none, the pointer moves to the start
 of the next chunk with a set bit (the current chunk last), found from a 16-bit vector of
 non-empty chunks. The instrument
