@@ -60,8 +60,9 @@ Pipeline
 --------
 
 Stage *k* is the logic between the registers at the end of cycles *k* - 1 and *k*, with cycle 0
-the entry cycle (the book handshake, or the injection of a replay). Each stage holds at most one 16 x 16 multiply (1.5 ns at the slow corner) or
-one 32-bit add (1.1 ns) plus selection. The estimates are those of the unit sections below.
+the entry cycle (the book handshake, or the injection of a replay). Each stage holds at most one
+16 x 16 multiply (1.5 ns at the slow corner) or one 32-bit add (1.1 ns) plus selection. The
+estimates are those of the unit sections below.
 
 .. list-table::
    :header-rows: 1
@@ -1030,20 +1031,20 @@ aged 16 cycles), so the ask's budget adds only the bid's issue bit.
 Replay bits and the replay scanner
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``tmq_decision_replay`` keeps one replay bit per instrument. The sets of a cycle come from the
-fill event of *f* + 1 registered once, the decision, the ack path and the withdrawal of the resolution, from
-the ingress's stale report, and from a compare of bank select with its copy of the cycle before,
-which sees a commit's flip at the end of *c* + 1. An entry is reported by the ingress in the cycle
-after its entry cycle, so it clears the bit unless a set of the entry cycle, which the module
-keeps for one cycle, won over it.
+``tmq_decision_replay`` keeps one replay bit per instrument. The sets of a cycle come from the fill
+event of *f* + 1 registered once, the decision, the ack path and the withdrawal of the resolution,
+from the ingress's stale report, and from a compare of bank select with its copy of the cycle
+before, which sees a commit's flip at the end of *c* + 1. An entry is reported by the ingress in
+the cycle after its entry cycle, so it clears the bit unless a set of the entry cycle, which the
+module keeps for one cycle, won over it.
 
-The replay scanner keeps a pointer over the 1,024 bits, divided into 16 chunks of 64. In each
-cycle in which its offer is free or taken, it looks at the chunk of the pointer, takes the lowest set bit at or above the pointer and
-offers that instrument to the ingress. When the chunk holds none, the pointer moves to the start
-of the next chunk with a set bit (the current chunk last), found from a 16-bit vector of
-non-empty chunks. The instrument
-on offer and the one that the ingress still holds are masked out, so one instrument is never in
-the replay path twice. An offer stays on the pick port until the ingress takes it.
+The replay scanner keeps a pointer over the 1,024 bits, divided into 16 chunks of 64. In each cycle
+in which its offer is free or taken, it looks at the chunk of the pointer, takes the lowest set bit
+at or above the pointer and offers that instrument to the ingress. When the chunk holds none, the
+pointer moves to the start of the next chunk with a set bit (the current chunk last), found from a
+16-bit vector of non-empty chunks. The instrument on offer and the one that the ingress still holds
+are masked out, so one instrument is never in the replay path twice. An offer stays on the pick
+port until the ingress takes it.
 
 Starvation is counted in epochs of ``CFG.replay_epoch`` (256) cycles, from an 8-bit counter that
 starts at the end of the initialization sweep and ticks when it is zero. At a tick every bit that
