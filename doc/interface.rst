@@ -718,7 +718,8 @@ meets the update at a fixed offset from u.
    * - Stale book update or dropped replay entering in cycle u
      - Replay bit of the instrument set at the end of u+3.
    * - Starvation tick
-     - In cycles 2049 + 256 n for n = 0, 1, 2 and so on. Marks visible from the next cycle.
+     - In cycles 2049 + 256 n for n = 0, 1, 2 and so on. Marks counted from the next cycle,
+       and seen by the scanner and the ack path from the cycle after that.
    * - POS_LOAD write handshake in cycle p
      - In the snapshot of every update with u >= p+1.
    * - POS_READ write handshake in cycle p
@@ -1363,14 +1364,16 @@ kill is forced. Backpressure on the request port only slows the sweep. A cancel 
 reject (other) leaves the side live and owed, so it is sent again.
 
 Writing 0 to KILL clears STATUS kill at once. The kill stays in effect (STATUS kill draining)
-until the end of the first cycle in which all of these hold:
+until the end of a cycle d, no more than three cycles after the first cycle in which all of these
+hold:
 
 * KILL is 0,
 * the scanner has completed a full sweep whose first visit began in k+2 or later,
 * no side is live, in flight or owed,
 * the direct queue, the release queue and the output register are empty.
 
-Decisions resolved after that cycle are no longer killed. Once the kill has drained, no side is
+Decisions resolved after cycle d are no longer killed, and nothing that the kill would stop
+can happen between that first cycle and d, because no side is live or in flight. Once the kill has drained, no side is
 live. Replay bits that were cleared by killed replays stay clear, so an instrument quotes again
 at its next book update or replay.
 
