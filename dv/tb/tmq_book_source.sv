@@ -32,6 +32,13 @@ module tmq_book_source
   int unsigned        instrument_base = 0;
   int unsigned        hot_instrument = 0;
 
+  // One cycle left empty on request, and filler beats on a range of instruments
+  longint             empty_cycle = -1;
+  bit                 filler_on = 1'b0;
+  int unsigned        filler_first = 0;
+  int unsigned        filler_count = 1;
+  int unsigned        filler_turn = 0;
+
   book_t              queue                   [   $];
   longint             accepted = 0;
   longint             last_cycle = -1;
@@ -60,8 +67,16 @@ module tmq_book_source
       last_cycle <= cycle_i;
     end
 
+    // Top up the filler after the pop, so a beat is offered in every cycle
+    if (filler_on && queue.size() == 0) begin
+      queue.push_back(next_book(filler_first + filler_turn, SHAPE_NORMAL));
+      filler_turn = (filler_turn + 1) % filler_count;
+    end
+
     if (valid_o && !ready_i) begin
       valid_o <= 1'b1;
+    end else if (cycle_i + 1 == empty_cycle) begin
+      valid_o <= 1'b0;
     end else if (queue.size() > 0 && (idle_permille == 0 || $urandom_range(
             0, 999
         ) >= idle_permille)) begin
@@ -71,6 +86,27 @@ module tmq_book_source
       valid_o <= 1'b0;
     end
   end
+
+  // Leave one cycle, counted like cycle_i, without a beat. Beats before and after it keep
+  // their order.
+  function automatic void leave_empty(longint target);
+    empty_cycle = target;
+  endfunction
+
+  // Offer a beat in every cycle on instruments first to first + count - 1 in turn, behind any
+  // queued update
+  function automatic void filler_start(int unsigned first, int unsigned count);
+    filler_first = first;
+    filler_count = (count == 0) ? 1 : count;
+    filler_turn = 0;
+    filler_on = 1'b1;
+  endfunction
+
+  // Stop the filler and wait until its last beat is taken
+  task automatic filler_stop();
+    filler_on = 1'b0;
+    drain();
+  endtask
 
   // Queue one update
   task automatic push(input book_t book);

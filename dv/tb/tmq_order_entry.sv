@@ -357,14 +357,7 @@ module tmq_order_entry
       if (held[n].ack.instrument == INSTR_W'(instrument) && held[n].ack.side == side) begin
         entry = held[n];
         held.delete(n);
-        if (status >= 0 && ack_status_e'(status) != entry.ack.status) begin
-          entry.ack.status = ack_status_e'(status);
-          if (entry.ack.status == ACK_REJECT_UNKNOWN) begin
-            book_orders[instrument][side].live = 1'b0;
-          end else if (entry.ack.status != ACK_ACCEPTED) begin
-            book_orders[instrument][side] = entry.previous;
-          end
-        end
+        if (status >= 0) entry.ack = restatus(entry.ack, entry.previous, ack_status_e'(status));
         schedule(entry.ack, due);
         return 1'b1;
       end

@@ -42,6 +42,19 @@ package tmq_sb_pkg;
     book_t  book;
   } update_t;
 
+  // Replay as the ingress reports it: entry cycle, verdict and the update whose record it carries
+  typedef struct packed {
+    longint cycle;
+    logic   passed;
+    longint source;
+  } replay_t;
+
+  // Counter event with the cycles in which the engine can report it
+  typedef struct packed {
+    longint first;
+    longint last;
+  } report_t;
+
   // Side state as the ports show it
   typedef struct packed {
     logic               in_flight;
@@ -106,6 +119,16 @@ package tmq_sb_pkg;
     logic seen[INSTRUMENTS];
     logic [SEQ_W-1:0] last_seq[INSTRUMENTS];
     update_t history[INSTRUMENTS][$];
+    replay_t replays[INSTRUMENTS][$];
+    logic entry_log;
+
+    // Counter events that the entry log predicts, and counters left open by a clear
+    report_t stale_reports[$];
+    report_t replay_reports[$];
+    report_t replay_drop_reports[$];
+    logic [2:0] counters_open;
+    longint count_replays;
+    longint count_replay_dropped;
 
     // Positions
     logic signed [QTY_W-1:0] position_base[INSTRUMENTS];
@@ -126,6 +149,7 @@ package tmq_sb_pkg;
     function new(string label = "scoreboard");
       this.name = label;
       this.verbose = 0;
+      this.entry_log = 1'b0;
       void'($value$plusargs("SB_VERBOSE=%d", this.verbose));
       reset();
     endfunction
@@ -143,6 +167,12 @@ package tmq_sb_pkg;
       count_bad_ack = 0;
       count_final_checked = 0;
       count_final_exempt = 0;
+      count_replays = 0;
+      count_replay_dropped = 0;
+      stale_reports.delete();
+      replay_reports.delete();
+      replay_drop_reports.delete();
+      counters_open = '0;
       commits.delete();
       global_depth = '0;
       for (int i = 0; i < INSTRUMENTS; i++) begin
@@ -152,6 +182,7 @@ package tmq_sb_pkg;
         seen[i] = 1'b0;
         last_seq[i] = '0;
         history[i].delete();
+        replays[i].delete();
         position_base[i] = '0;
         position_base_cycle[i] = NEVER;
         position_events[i].delete();
@@ -288,6 +319,10 @@ package tmq_sb_pkg;
              history[instrument][1].cycle < now - HISTORY_AGE) begin
         void'(history[instrument].pop_front());
       end
+      while (replays[instrument].size() > HISTORY_DEPTH &&
+             replays[instrument][0].cycle < now - HISTORY_AGE) begin
+        void'(replays[instrument].pop_front());
+      end
     endfunction
 
     // Candidate computations of a request
@@ -325,6 +360,10 @@ package tmq_sb_pkg;
       longint points[$];
       candidate_t entry;
       result.delete();
+      if (entry_log) begin
+        exact_candidates(instrument, index, generation, valid, result);
+        return;
+      end
       first = history[instrument][index].cycle;
       last  = valid - RESOLVE;
       if (index + 1 < history[instrument].size() && history[instrument][index+1].cycle - 1 < last)
@@ -343,6 +382,30 @@ package tmq_sb_pkg;
         if (GEN_W'(entry.generation) != generation) continue;
         entry.position = position_at(instrument, points[k]);
         entry.fill_after = fill_between(instrument, points[k] + 1, points[k] + FILL_WINDOW);
+        result.push_back(entry);
+      end
+    endfunction
+
+    // With the entry log every entry of an update's record is known: its book handshake and
+    // each replay that passed carrying it. Each one samples the generation in u+1, the position
+    // in u+2 and sees fills in u+1 to u+19, and its first beat is valid in u+23 at the earliest.
+    function void exact_candidates(int instrument, int index, logic [GEN_W-1:0] generation,
+                                   longint valid, ref candidate_t result[$]);
+      longint entries[$];
+      candidate_t entry;
+      entries.push_back(history[instrument][index].cycle);
+      foreach (replays[instrument][r]) begin
+        if (replays[instrument][r].passed &&
+            replays[instrument][r].source == history[instrument][index].cycle)
+          entries.push_back(replays[instrument][r].cycle);
+      end
+      foreach (entries[k]) begin
+        if (entries[k] > valid - FIRST_BEAT) continue;
+        entry.entry = entries[k];
+        entry.generation = generation_at(entries[k]);
+        if (GEN_W'(entry.generation) != generation) continue;
+        entry.position = position_at(instrument, entries[k]);
+        entry.fill_after = fill_between(instrument, entries[k] + 1, entries[k] + FILL_WINDOW);
         result.push_back(entry);
       end
     endfunction
@@ -455,17 +518,63 @@ package tmq_sb_pkg;
       verdict = model_sequence(seen[instrument], last_seq[instrument], book_beat.seq_num);
       if (verdict.stale) begin
         count_stale++;
+        stale_reports.push_back('{first: cycle + RESOLVE, last: cycle + RESOLVE});
       end else begin
         seen[instrument] = 1'b1;
         last_seq[instrument] = book_beat.seq_num;
         history[instrument].push_back('{cycle: cycle, book: book_beat});
       end
       if (verdict.gap) count_gap++;
+      if (verbose > 1)
+        $display("%s: book of instrument %0d seq %0d entered %0d%s", name, instrument,
+                 book_beat.seq_num, cycle, verdict.stale ? ", stale" : "");
       prune(instrument);
       if (count_books % 10000 == 0) begin
         $display("%s: %0d updates, %0d requests checked, %0d errors", name, count_books,
                  count_matched, errors);
       end
+    endfunction
+
+    // A replay reported by the ingress, entering in a cycle. It is dropped when a book update
+    // with verdict accepted or gap entered 1 to 3 cycles before it, and otherwise carries the
+    // latest accepted record.
+    function void replay(int unsigned instrument, longint cycle);
+      replay_t entry;
+      int k;
+      if (cycle > now) now = cycle;
+
+      // The report comes a cycle late, so a book update of the next cycle may be logged already
+      k = history[instrument].size() - 1;
+      while (k >= 0 && history[instrument][k].cycle >= cycle) k--;
+      if (k < 0) begin
+        fail(cycle, $sformatf("replay of instrument %0d, which has no accepted update", instrument));
+        return;
+      end
+      entry.cycle = cycle;
+      entry.source = history[instrument][k].cycle;
+      entry.passed = (entry.source < cycle - 3);
+      replays[instrument].push_back(entry);
+      count_replays++;
+      replay_reports.push_back('{first: cycle, last: cycle + 1});
+      if (!entry.passed) begin
+        count_replay_dropped++;
+        replay_drop_reports.push_back('{first: cycle, last: cycle + RESOLVE});
+        stale_reports.push_back('{first: cycle + RESOLVE, last: cycle + RESOLVE});
+      end
+      if (verbose > 0)
+        $display("%s: replay of instrument %0d entered %0d, %s", name, instrument, cycle,
+                 entry.passed ? "passed" : "dropped");
+      prune(int'(instrument));
+    endfunction
+
+    // Latest entry of an instrument that passed the sequence check, book update or replay
+    function longint latest_entry(int instrument);
+      longint latest;
+      latest = (history[instrument].size() > 0) ? history[instrument][$].cycle : NEVER;
+      if (replays[instrument].size() > 0 && replays[instrument][$].passed &&
+          replays[instrument][$].cycle > latest)
+        latest = replays[instrument][$].cycle;
+      return latest;
     endfunction
 
     // Requests
@@ -891,6 +1000,82 @@ package tmq_sb_pkg;
       return result;
     endfunction
 
+    // Strict final check, for an engine that has been idle long enough for every replay to have
+    // run (no entry for a while). The latest entry that passed the sequence check decided last,
+    // so its book, the record of its generation and its position snapshot give each side exactly,
+    // whatever the token limits. A live price may differ from it by less than the threshold when
+    // no refresh came after the live quote was sent.
+    function void final_check_strict(longint cycle);
+      int checked;
+      if (cycle > now) now = cycle;
+      checked = 0;
+      for (int i = 0; i < INSTRUMENTS; i++) begin
+        for (int s = 0; s < 2; s++) begin
+          if (sides[i][s].in_flight)
+            fail(cycle, {describe(sides[i][s].request), ": no ack after the settle"});
+        end
+        if (history[i].size() == 0) begin
+          for (int s = 0; s < 2; s++) begin
+            if (sides[i][s].live)
+              fail(cycle, $sformatf("instrument %0d %s: live with no update", i,
+                                    side_name(side_e'(s))));
+          end
+          continue;
+        end
+        strict_instrument(i, cycle);
+        checked++;
+      end
+      count_final_checked += longint'(checked);
+      $display("%s: strict final check of %0d instruments", name, checked);
+    endfunction
+
+    function void strict_instrument(int instrument, longint cycle);
+      longint entry;
+      longint drained;
+      longint generation;
+      record_t record;
+      logic signed [QTY_W-1:0] position;
+      quote_t quote;
+      logic may_be_cancelled;
+      entry = latest_entry(instrument);
+      generation = generation_at(entry);
+      record = record_at(instrument, generation);
+      position = position_at(instrument, entry);
+      quote = model_quote(history[instrument][$].book, record, position);
+
+      // A kill that drained after the latest entry leaves the instrument without quotes
+      may_be_cancelled = 1'b0;
+      if (kill_spans.size() > 0 && !kill_on) begin
+        drained = kill_spans[$].drained;
+        if (drained == FOREVER) drained = now;
+        if (entry <= drained) may_be_cancelled = 1'b1;
+      end
+
+      for (int s = 0; s < 2; s++) begin
+        side_state_t state;
+        side_quote_t wanted;
+        longint distance;
+        logic ok;
+        state = sides[instrument][s];
+        wanted = side_of(quote, side_e'(s));
+        distance = longint'(wanted.price) - longint'(state.price);
+        if (distance < 0) distance = -distance;
+        if (kill_on) ok = !state.live;
+        else if (may_be_cancelled && !state.live) ok = 1'b1;
+        else if (!wanted.enable) ok = !state.live;
+        else if (!state.live || wanted.size != state.size) ok = 1'b0;
+        else if (distance == 0) ok = 1'b1;
+        else ok = distance < longint'(record.threshold) && state.last_refresh < state.live_valid;
+        if (!ok) begin
+          fail(cycle, $sformatf(
+               "instrument %0d %s: entry %0d seq %0d gen %0d position %0d wants %0d %0d@%0d, live %0d %0d@%0d",
+               instrument, side_name(side_e'(s)), entry, history[instrument][$].book.seq_num,
+               generation, position, wanted.enable && !kill_on, wanted.size, wanted.price,
+               state.live, state.size, state.price));
+        end
+      end
+    endfunction
+
     // Kill written and not yet seen drained
     function logic kill_in_effect();
       if (kill_on) return 1'b1;
@@ -914,6 +1099,9 @@ package tmq_sb_pkg;
       case (index)
         0: return count_books;
         1: return count_gap;
+        2: return (entry_log && !counters_open[0]) ? longint'(stale_reports.size()) : -1;
+        11: return (entry_log && !counters_open[1]) ? longint'(replay_reports.size()) : -1;
+        20: return (entry_log && !counters_open[2]) ? longint'(replay_drop_reports.size()) : -1;
         13: return count_rejected;
         15: return count_bad_ack;
         16: return count_requests;
@@ -923,8 +1111,25 @@ package tmq_sb_pkg;
       endcase
     endfunction
 
+    // Keep the events a clear in a cycle leaves counted. An event that the engine may report on
+    // either side of the clear leaves its counter open until the next clear.
+    function logic clear_reports(ref report_t reports[$], input longint cycle);
+      report_t kept[$];
+      logic open;
+      open = 1'b0;
+      foreach (reports[k]) begin
+        if (reports[k].first >= cycle) kept.push_back(reports[k]);
+        else if (reports[k].last >= cycle) open = 1'b1;
+      end
+      reports = kept;
+      return open;
+    endfunction
+
     // CONTROL bit 0 written: every counter restarts from zero
-    function void clear_counters();
+    function void clear_counters(longint cycle = FOREVER);
+      counters_open[0] = clear_reports(stale_reports, cycle);
+      counters_open[1] = clear_reports(replay_reports, cycle);
+      counters_open[2] = clear_reports(replay_drop_reports, cycle);
       count_books = 0;
       count_gap = 0;
       count_rejected = 0;

@@ -519,7 +519,7 @@ module tmq_tb;
           sb.kill(wdata[0], cycle);
         end
         if (awaddr == REG_COMMIT) sample_commit();
-        if (awaddr == REG_CONTROL && wdata[0]) sb.clear_counters();
+        if (awaddr == REG_CONTROL && wdata[0]) sb.clear_counters(cycle);
       end
       if (bvalid && bready && write_open) begin
         write_open = 1'b0;
@@ -544,6 +544,37 @@ module tmq_tb;
           end
         end
       end
+    end
+  end
+
+  // Entries reported by the ingress in the cycle after each entry. A report with no book
+  // handshake in the cycle before is a replay that entered then.
+  logic               book_taken_before = 1'b0;
+  logic [INSTR_W-1:0] book_instrument_before;
+  longint             last_entry_cycle = -1;
+  longint             replay_count = 0;
+
+  always @(posedge clk) begin
+    entry_evt_t entry;
+    if (!rst_ni || sb == null) begin
+      book_taken_before <= 1'b0;
+    end else begin
+      entry = u_dut.u_ingress.entry_o;
+      if (entry.valid) begin
+        last_entry_cycle = cycle - 1;
+        if (!book_taken_before) begin
+          replay_count++;
+          sb.replay(int'(entry.instrument), cycle - 1);
+        end else if (entry.instrument != book_instrument_before) begin
+          fail($sformatf("entry of instrument %0d reported for a book handshake of instrument %0d",
+                         entry.instrument, book_instrument_before));
+        end
+      end else if (book_taken_before) begin
+        fail($sformatf("no entry reported for the book handshake of instrument %0d",
+                       book_instrument_before));
+      end
+      book_taken_before <= book_valid && book_ready;
+      book_instrument_before <= book_data.instrument;
     end
   end
 
@@ -722,6 +753,19 @@ module tmq_tb;
              ),
              u_oe.book_orders[instrument][s].live,
              enable
+             ));
+        dump_instrument(instrument);
+      end else if (enable && u_oe.book_orders[instrument][s].quantity != quantity) begin
+        fail($sformatf(
+             "%s: instr %0d %s resting %0d@%0d, model wants size %0d",
+             what,
+             instrument,
+             side_name(
+                 side_e'(s)
+             ),
+             u_oe.book_orders[instrument][s].quantity,
+             u_oe.book_orders[instrument][s].price,
+             quantity
              ));
         dump_instrument(instrument);
       end else if (enable && u_oe.book_orders[instrument][s].price != price) begin
@@ -1129,6 +1173,7 @@ module tmq_tb;
     u_sink.seed_value = seed * 8 + 3;
     u_oe.seed_value = seed * 8 + 4;
     sb = new();
+    sb.entry_log = 1'b1;
     $display("[%0d] test %s seed %0d", cycle, test_name, seed);
     watchdog(400000);
     reset_engine();
