@@ -394,7 +394,7 @@ package tmq_sb_pkg;
       longint entries[$];
       candidate_t entry;
       entries.push_back(history[instrument][index].cycle);
-      foreach (replays[instrument][r]) begin
+      for (int r = 0; r < replays[instrument].size(); r++) begin
         if (replays[instrument][r].passed &&
             replays[instrument][r].source == history[instrument][index].cycle)
           entries.push_back(replays[instrument][r].cycle);

@@ -1160,6 +1160,7 @@ module tmq_tb;
   `include "tmq_tests_units.svh"
   `include "tmq_tests_inflight.svh"
   `include "tmq_tests_replay.svh"
+  `include "tmq_tests_stress.svh"
 
   `undef TMQ_TEST
 
