@@ -67,7 +67,15 @@ task automatic stress_fills(input int unsigned permille);
     instrument = u_book.draw_instrument();
     side = side_e'($urandom_range(0, 1));
     if ($urandom_range(0, 3) == 0) begin
+      // Pull a large position back through zero, so the sign flips as often as limits are crossed
       quantity = $urandom_range(50, 2500);
+      if (tb_position[instrument] > 1000) begin
+        side = SIDE_ASK;
+        quantity = $urandom_range(tb_position[instrument] / 2, tb_position[instrument] * 3 / 2);
+      end else if (tb_position[instrument] < -1000) begin
+        side = SIDE_BID;
+        quantity = $urandom_range(-tb_position[instrument] / 2, -tb_position[instrument] * 3 / 2);
+      end
       stress_big_fills++;
     end else begin
       quantity = u_oe.fill_order(instrument, side, $urandom_range(1, 150));
@@ -81,11 +89,24 @@ task automatic stress_fills(input int unsigned permille);
   end
 endtask
 
+// Clear the kill and wait for the drain. Every side in flight needs its ack and then perhaps
+// the cancel's ack, so the bound follows the order-entry delay.
+task automatic stress_clear_kill();
+  longint      clear_cycle;
+  longint      limit;
+  logic [31:0] status;
+  u_axi.kill(1'b0, clear_cycle);
+  limit = clock_count + 3 * longint'(u_oe.delay_max) + 6000;
+  do begin
+    u_axi.read_ok(REG_STATUS, status);
+  end while (status[STATUS_KILL_DRAINING] && clock_count < limit);
+  if (status[STATUS_KILL_DRAINING]) fail("kill still draining long after it was cleared");
+endtask
+
 // One random control action: a commit, a kill, a position load, or new settings of the request
 // port and order entry
 task automatic stress_action(input int unsigned count);
   longint             kill_cycle;
-  longint             clear_cycle;
   longint             commit_cycle;
   int unsigned        instrument;
   int unsigned        changed;
@@ -107,7 +128,7 @@ task automatic stress_action(input int unsigned count);
       u_axi.kill(1'b1, kill_cycle);
       u_sink.hold_low($urandom_range(0, 60));
       step($urandom_range(30, 300));
-      u_axi.kill(1'b0, clear_cycle);
+      stress_clear_kill();
       stress_kills++;
     end
     5: begin
@@ -140,7 +161,7 @@ endtask
 // Control actions at random times until the traffic stops
 task automatic stress_control(input int unsigned count);
   while (!stress_stop) begin
-    step($urandom_range(150, 700));
+    step($urandom_range(60, 400));
     if (!stress_stop) stress_action(count);
   end
 endtask
@@ -182,10 +203,11 @@ endtask
 
 // Clear the kill if a test left it set, then settle and check everything against the model
 task automatic stress_finish();
-  if (sb.kill_in_effect()) clear_kill();
+  if (sb.kill_in_effect()) stress_clear_kill();
   stress_settle();
   check_outcome_sum();
   sb.final_check_strict(cycle);
+  note($sformatf("%0d sides live at the end", sb.live_count()));
   note($sformatf(
        "%0d replays, %0d commits, %0d kills, %0d loads, %0d large fills, %0d sign flips",
        replay_count, stress_commits, stress_kills, stress_loads, stress_big_fills, stress_flips));
@@ -214,12 +236,12 @@ endtask
 
 // Uniform mix over 64 instruments
 task automatic test_stress_mix();
-  stress_run(MIX_UNIFORM, 9000);
+  stress_run(MIX_UNIFORM, 16000);
 endtask
 
 // Half the traffic on one instrument whose bucket binds
 task automatic test_stress_hot();
-  stress_run(MIX_HOT, 9000);
+  stress_run(MIX_HOT, 10000);
 endtask
 
 // Acks in every cycle offset around an update or a replay of the same side. Both sides of one
@@ -286,6 +308,40 @@ task automatic sweep_case(input int offset, input bit replay, input ack_status_e
   sb.final_check_strict(cycle);
 endtask
 
+// Send a fill that handshakes in a given cycle of an idle fill stream
+task automatic fill_at(input fill_t fill, input longint target);
+  longint handshake;
+  while (clock_count < target - 1) step();
+  u_fill.send(fill, handshake);
+  if (handshake != target) fail($sformatf("fill taken in %0d, not %0d", handshake, target));
+endtask
+
+// The bid is in flight when a fill takes the position past the soft limit, and its ack lands
+// around the limit pull. The bid must end cancelled whatever the order.
+task automatic sweep_pull_case(input int offset, input ack_status_e status);
+  longint target;
+  u_axi.pos_load(SWEEP_INSTRUMENT, 0);
+  u_oe.auto_ack = 1'b0;
+  u_book.mid_price[SWEEP_INSTRUMENT] += (offset % 2 == 0) ? 32'd9 : -32'd9;
+  u_book.push(u_book.next_book(SWEEP_INSTRUMENT, SHAPE_NORMAL));
+  step(40);
+  void'(u_oe.release_ack(SWEEP_INSTRUMENT, SIDE_ASK, -1, 0));
+  target = clock_count + 30;
+  if (!u_oe.release_ack(SWEEP_INSTRUMENT, SIDE_BID, int'(status), target + longint'(offset)))
+    fail($sformatf("pull sweep offset %0d: no bid request held", offset));
+  fork
+    sweep_watch_ack(target + longint'(offset), offset);
+  join_none
+  fill_at(u_fill.make_fill(SWEEP_INSTRUMENT, SIDE_BID, 450), target);
+  step(40);
+  u_oe.release_all();
+  u_oe.auto_ack = 1'b1;
+  stress_settle(150);
+  sb.final_check_strict(cycle);
+  if (sb.side_live(SWEEP_INSTRUMENT, SIDE_BID))
+    fail($sformatf("pull sweep offset %0d: bid live past the soft limit", offset));
+endtask
+
 task automatic test_stress_ack_sweep();
   record_t     rec;
   int unsigned placed;
@@ -310,6 +366,10 @@ task automatic test_stress_ack_sweep();
                        "update", offset, cases, placed));
       end
     end
+  end
+  for (int offset = -5; offset <= 8; offset++) begin
+    sweep_pull_case(offset, ack_status_e'($urandom_range(0, 2)));
+    cases++;
   end
   note($sformatf("%0d cases, %0d replays entered in their arranged cycle", cases, placed));
   if (placed < 20) fail("too few replays entered in their arranged empty cycle");
