@@ -376,6 +376,105 @@ task automatic test_stress_ack_sweep();
   check_outcome_sum();
 endtask
 
+// A register write that aims to handshake in a given cycle. How far ahead the master must
+// start depends on the order in which processes wake, so the lead is learned from each write
+// and the caller checks the returned handshake cycle.
+longint write_lead = 2;
+
+task automatic write_at(input logic [11:0] address, input logic [31:0] data, input longint target,
+                        output longint handshake);
+  while (clock_count < target - write_lead) step();
+  u_axi.write_ok(address, data);
+  handshake = u_axi.last_write_cycle;
+  if (handshake != target && handshake - target <= 3 && target - handshake <= 3)
+    write_lead += handshake - target;
+endtask
+
+// Commits and kills that meet a replay or an update of one instrument in every nearby cycle
+task automatic test_stress_meet_sweep();
+  record_t     rec;
+  longint      target;
+  longint      target_cycle;
+  longint      handshake;
+  longint      fill_cycle;
+  book_t       book;
+  int unsigned placed;
+  int unsigned cases;
+
+  rec = default_record();
+  rec.base_size = 200;
+  configure_one(SWEEP_INSTRUMENT, rec);
+  u_oe.fast_acks(1, 3);
+  u_book.idle_permille = 0;
+  quote_book(SWEEP_INSTRUMENT, 32'd8000, REQ_NEW, REQ_NEW, "sweep start", scratch_book);
+  settle();
+  placed = 0;
+  cases  = 0;
+
+  // Learn the lead with a write that changes nothing
+  write_at(REG_GLOBAL_RATE, 32'd0, clock_count + 10, handshake);
+  write_at(REG_GLOBAL_RATE, 32'd0, clock_count + 10, handshake);
+
+  // Commit in cycles T-3 to T+3 of a replay entering in T, with a record that moves the quote
+  for (int offset = -3; offset <= 3; offset++) begin
+    rec.half_spread = ((offset % 2 == 0) ? 32'd2 : 32'd5) << 16;
+    u_axi.stage(SWEEP_INSTRUMENT, rec);
+    u_book.filler_start(SWEEP_FILLER, 64);
+    step(4);
+    u_fill.send(u_fill.make_fill(SWEEP_INSTRUMENT, SIDE_ASK, -3), fill_cycle);
+    target = clock_count + 120;
+    u_book.leave_empty(target);
+    write_at(REG_COMMIT, 32'd1, target + longint'(offset), handshake);
+    while (clock_count < target + 30) step();
+    u_book.filler_stop();
+    target_cycle = target - (clock_count - cycle);
+    for (int r = 0; r < sb.replays[SWEEP_INSTRUMENT].size(); r++) begin
+      if (sb.replays[SWEEP_INSTRUMENT][r].cycle == target_cycle &&
+          handshake == target + longint'(offset))
+        placed++;
+    end
+    if (sb.verbose > 0)
+      note($sformatf("commit offset %0d: empty cycle %0d, commit in %0d, aimed at %0d", offset,
+                     target_cycle, handshake - (clock_count - cycle), target_cycle + offset));
+    stress_settle(150);
+    sb.final_check_strict(cycle);
+    cases++;
+  end
+  note($sformatf("commit sweep: %0d of %0d cases placed exactly", placed, cases));
+  if (placed < 4) fail("too few commits met their replay in the arranged cycle");
+
+  // Kill in cycles T+15 to T+26 of an update entering in T, around its resolution in T+21
+  placed = 0;
+  for (int offset = 15; offset <= 26; offset++) begin
+    u_book.mid_price[SWEEP_INSTRUMENT] += (offset % 2 == 0) ? 32'd9 : -32'd9;
+    book = u_book.next_book(SWEEP_INSTRUMENT, SHAPE_NORMAL);
+    target = clock_count + 10;
+    fork
+      begin
+        longint book_cycle;
+        while (clock_count < target - 1) step();
+        u_book.send(book, book_cycle);
+      end
+      write_at(REG_KILL, 32'd1, target + longint'(offset), handshake);
+    join
+    if (handshake == target + longint'(offset)) placed++;
+    step(60);
+    stress_clear_kill();
+    stress_settle(150);
+    sb.final_check_strict(cycle);
+
+    // Quote again for the next case
+    book = u_book.next_book(SWEEP_INSTRUMENT, SHAPE_NORMAL);
+    u_book.push(book);
+    stress_settle(150);
+    sb.final_check_strict(cycle);
+    cases++;
+  end
+  note($sformatf("kill sweep: %0d of 12 kills placed exactly", placed));
+  if (placed < 6) fail("too few kills met their update in the arranged cycle");
+  check_outcome_sum();
+endtask
+
 // Reset in the middle of the mix, with a transfer held on every port through the reset, each
 // taken in the first cycle its ready is high
 task automatic test_stress_reset();
@@ -477,3 +576,4 @@ endtask
 `TMQ_TEST("stress_hot", test_stress_hot)
 `TMQ_TEST("stress_ack_sweep", test_stress_ack_sweep)
 `TMQ_TEST("stress_reset", test_stress_reset)
+`TMQ_TEST("stress_meet_sweep", test_stress_meet_sweep)
