@@ -475,6 +475,68 @@ task automatic test_stress_meet_sweep();
   check_outcome_sum();
 endtask
 
+// A beat in every cycle on other instruments holds replays off. Fills and commits during it
+// must leave their instruments without live quotes within the starvation bound, and the
+// replays that follow once the stream pauses must quote again.
+task automatic test_stress_starve();
+  longint      triggered   [int unsigned];
+  longint      filler_end;
+  longint      commit_cycle;
+  int unsigned instrument;
+  int unsigned checked;
+  record_t     rec;
+
+  stress_hot = 1'b0;
+  for (int unsigned i = 0; i < 32; i++) u_axi.stage(i, random_record_unlimited());
+  commit_now();
+  stress_settings(MIX_UNIFORM, 32);
+  u_book.stale_permille = 0;
+  u_book.duplicate_permille = 0;
+  u_book.idle_permille = 0;
+  u_book.odd_shape_permille = 0;
+  u_oe.reject_rates(0, 0);
+  u_oe.mismatch_permille = 0;
+  u_oe.ack_idle_permille = 0;
+  u_oe.fast_acks(2, 20);
+  u_sink.ready_permille = 1000;
+  for (int unsigned i = 0; i < 32; i++) u_book.push(u_book.next_book(i, SHAPE_NORMAL));
+  settle();
+  note($sformatf("%0d sides live before the filler", sb.live_count()));
+
+  // Fill and commit under a full stream
+  u_book.filler_start(SWEEP_FILLER, 64);
+  for (int n = 0; n < 24; n++) begin
+    step($urandom_range(20, 80));
+    instrument = $urandom_range(0, 31);
+    if (n % 6 == 5) begin
+      rec = random_record_unlimited();
+      u_axi.stage(instrument, rec);
+      u_axi.commit(commit_cycle);
+    end else begin
+      u_fill.push(u_fill.make_fill(instrument, side_e'($urandom_range(0, 1)),
+                                   $urandom_range(1, 40)));
+    end
+    if (!triggered.exists(instrument)) triggered[instrument] = clock_count;
+  end
+  filler_end = clock_count + 1100;
+  while (clock_count < filler_end) step();
+
+  // Every triggered instrument has lost its quotes
+  checked = 0;
+  foreach (triggered[i]) begin
+    for (int s = 0; s < 2; s++) begin
+      if (sb.side_live(i, side_e'(s)) && !sb.sides[i][s].in_flight) begin
+        fail($sformatf("instrument %0d %s still live %0d cycles after its replay was asked for", i,
+                       side_name(side_e'(s)), clock_count - triggered[i]));
+      end
+    end
+    checked++;
+  end
+  note($sformatf("%0d starved instruments checked, %0d sides live", checked, sb.live_count()));
+  u_book.filler_stop();
+  stress_finish();
+endtask
+
 // Reset in the middle of the mix, with a transfer held on every port through the reset, each
 // taken in the first cycle its ready is high
 task automatic test_stress_reset();
@@ -577,3 +639,4 @@ endtask
 `TMQ_TEST("stress_ack_sweep", test_stress_ack_sweep)
 `TMQ_TEST("stress_reset", test_stress_reset)
 `TMQ_TEST("stress_meet_sweep", test_stress_meet_sweep)
+`TMQ_TEST("stress_starve", test_stress_starve)
