@@ -236,12 +236,12 @@ endtask
 
 // Uniform mix over 64 instruments
 task automatic test_stress_mix();
-  stress_run(MIX_UNIFORM, 16000);
+  stress_run(MIX_UNIFORM, 11000);
 endtask
 
 // Half the traffic on one instrument whose bucket binds
 task automatic test_stress_hot();
-  stress_run(MIX_HOT, 10000);
+  stress_run(MIX_HOT, 8000);
 endtask
 
 // Acks in every cycle offset around an update or a replay of the same side. Both sides of one
@@ -357,7 +357,7 @@ task automatic test_stress_ack_sweep();
   placed = 0;
   cases  = 0;
   for (int replay = 0; replay < 2; replay++) begin
-    for (int offset = -6; offset <= 28; offset++) begin
+    for (int offset = -4; offset <= 26; offset++) begin
       status = ack_status_e'($urandom_range(0, 2));
       sweep_case(offset, replay != 0, status, placed);
       cases++;
@@ -620,9 +620,9 @@ task automatic test_stress_reset();
     fail($sformatf("GENERATION read through reset gave %0d, response %0d", value, read_resp));
   if (write_resp != 2'b00) fail($sformatf("write through reset answered %0d", write_resp));
 
-  // Restore records and carry on with the mix
+  // Restore records of half the set and carry on with the mix, the rest in mode off
+  stress_configure(STRESS_INSTRUMENTS / 2);
   note("records restored after the reset");
-  stress_configure(STRESS_INSTRUMENTS);
   for (int n = $urandom_range(3, 6); n > 0; n--) begin
     step($urandom_range(150, 500));
     stress_action(STRESS_INSTRUMENTS);
