@@ -262,7 +262,7 @@ task automatic sweep_watch_ack(input longint due, input int offset);
 endtask
 
 task automatic sweep_case(input int offset, input bit replay, input ack_status_e status,
-                          ref int unsigned placed);
+                          ref int unsigned placed, input int book_offset = 0);
   longint      target;
   longint      target_cycle;
   longint      fill_cycle;
@@ -270,6 +270,7 @@ task automatic sweep_case(input int offset, input bit replay, input ack_status_e
   book_t       book;
 
   // Put a request in flight on both sides and hold their acks
+  if (book_offset != 0) u_axi.pos_load(SWEEP_INSTRUMENT, 0);
   u_oe.auto_ack = 1'b0;
   u_book.mid_price[SWEEP_INSTRUMENT] += (offset % 2 == 0) ? 32'd9 : -32'd9;
   u_book.push(u_book.next_book(SWEEP_INSTRUMENT, SHAPE_NORMAL));
@@ -288,6 +289,12 @@ task automatic sweep_case(input int offset, input bit replay, input ack_status_e
     step(4);
     u_fill.send(u_fill.make_fill(SWEEP_INSTRUMENT, SIDE_ASK, -3), fill_cycle);
     u_book.leave_empty(target);
+
+    // A book update of the same instrument a few cycles before or after the replay
+    if (book_offset != 0) begin
+      while (clock_count < target + longint'(book_offset) - 1) step();
+      u_book.push(u_book.next_book(SWEEP_INSTRUMENT, SHAPE_NORMAL));
+    end
     while (clock_count < target + 30) step();
     u_book.filler_stop();
     target_cycle = target - (clock_count - cycle);
@@ -358,7 +365,7 @@ task automatic test_stress_ack_sweep();
   cases  = 0;
   for (int replay = 0; replay < 2; replay++) begin
     for (int offset = -4; offset <= 26; offset++) begin
-      status = ack_status_e'($urandom_range(0, 2));
+      status = ack_status_e'($urandom_range(0, 3));
       sweep_case(offset, replay != 0, status, placed);
       cases++;
       if (offset % 10 == 0) begin
@@ -368,7 +375,15 @@ task automatic test_stress_ack_sweep();
     end
   end
   for (int offset = -5; offset <= 8; offset++) begin
-    sweep_pull_case(offset, ack_status_e'($urandom_range(0, 2)));
+    sweep_pull_case(offset, ack_status_e'($urandom_range(0, 3)));
+    cases++;
+  end
+
+  // A replay with a book update of its instrument from 8 cycles before to 3 after it
+  for (int book_offset = -8; book_offset <= 3; book_offset++) begin
+    if (book_offset == 0) continue;
+    sweep_case($urandom_range(0, 26), 1'b1, ack_status_e'($urandom_range(0, 3)), placed,
+               book_offset);
     cases++;
   end
   note($sformatf("%0d cases, %0d replays entered in their arranged cycle", cases, placed));
