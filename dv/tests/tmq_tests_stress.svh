@@ -105,13 +105,18 @@ endtask
 
 // One random control action: a commit, a kill, a position load, or new settings of the request
 // port and order entry
-task automatic stress_action(input int unsigned count);
+task automatic stress_action(input int unsigned count, input bit quiet_book = 1'b0);
   longint             kill_cycle;
   longint             commit_cycle;
   int unsigned        instrument;
   int unsigned        changed;
   logic signed [31:0] value;
-  case ($urandom_range(0, 9))
+  int unsigned choice;
+  choice = $urandom_range(0, 9);
+
+  // Leave out kills and port stalls while the book is quiet
+  if (quiet_book && (choice == 3 || choice == 4 || choice == 7)) choice = 0;
+  case (choice)
     0, 1, 2: begin
       changed = $urandom_range(1, 4);
       for (int unsigned n = 0; n < changed; n++) begin
@@ -201,9 +206,31 @@ task automatic stress_settle(input longint idle = STRESS_IDLE);
   note($sformatf("idle since cycle %0d after %0d settles", last_entry_cycle, rounds));
 endtask
 
-// Clear the kill if a test left it set, then settle and check everything against the model
-task automatic stress_finish();
+// With the book stream quiet, fills, commits, loads and rejects go on for a while, so the final
+// quotes of most instruments come from replays alone
+task automatic stress_tail(input int unsigned count, input longint cycles);
+  longint stop_at;
+  stop_at = clock_count + cycles;
+  stress_stop = 1'b0;
+  note("quiet book, fills and commits go on");
+  fork
+    begin
+      while (clock_count < stop_at) step();
+      stress_stop = 1'b1;
+    end
+    stress_fills(40);
+    while (!stress_stop) begin
+      step($urandom_range(60, 300));
+      if (!stress_stop) stress_action(count, 1'b1);
+    end
+  join
+endtask
+
+// Clear the kill if a test left it set, run the quiet tail, then settle and check everything
+// against the model
+task automatic stress_finish(input int unsigned count = STRESS_INSTRUMENTS);
   if (sb.kill_in_effect()) stress_clear_kill();
+  stress_tail(count, 3000);
   stress_settle();
   check_outcome_sum();
   sb.final_check_strict(cycle);
@@ -549,7 +576,7 @@ task automatic test_stress_starve();
   end
   note($sformatf("%0d starved instruments checked, %0d sides live", checked, sb.live_count()));
   u_book.filler_stop();
-  stress_finish();
+  stress_finish(32);
 endtask
 
 // Reset in the middle of the mix, with a transfer held on every port through the reset, each
