@@ -226,6 +226,17 @@ task automatic stress_tail(input int unsigned count, input longint cycles);
   join
 endtask
 
+// Print every counter on one line
+task automatic stress_print_counters();
+  logic  [31:0] counters[COUNTERS];
+  string        line;
+  u_axi.read_counters(counters);
+  line = "counters:";
+  for (int c = 0; c < int'(COUNTERS); c++)
+    line = {line, $sformatf(" %s %0d", COUNTER_NAMES[c], counters[c])};
+  note(line);
+endtask
+
 // Clear the kill if a test left it set, run the quiet tail, then settle and check everything
 // against the model
 task automatic stress_finish(input int unsigned count = STRESS_INSTRUMENTS);
@@ -235,6 +246,7 @@ task automatic stress_finish(input int unsigned count = STRESS_INSTRUMENTS);
   check_outcome_sum();
   sb.final_check_strict(cycle);
   note($sformatf("%0d sides live at the end", sb.live_count()));
+  stress_print_counters();
   note($sformatf(
        "%0d replays, %0d commits, %0d kills, %0d loads, %0d large fills, %0d sign flips",
        replay_count, stress_commits, stress_kills, stress_loads, stress_big_fills, stress_flips));
