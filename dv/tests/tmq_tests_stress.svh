@@ -7,8 +7,8 @@ localparam int unsigned STRESS_HOT = 5;
 localparam longint STRESS_IDLE = 400;
 
 // Traffic and control loops of the stress mix
-bit          stress_stop = 1'b0;
-bit          stress_hot = 1'b0;
+bit stress_stop = 1'b0;
+bit stress_hot = 1'b0;
 int unsigned stress_kills = 0;
 int unsigned stress_commits = 0;
 int unsigned stress_loads = 0;
@@ -20,7 +20,7 @@ function automatic record_t stress_record(bit limited);
   record_t rec;
   rec = random_record();
   if ($urandom_range(0, 9) == 0) rec.mode = MODE_OFF;
-  rec.threshold = $urandom_range(0, 4);
+  rec.threshold   = $urandom_range(0, 4);
   rec.token_depth = '0;
   rec.token_shift = '0;
   if (limited) begin
@@ -34,10 +34,11 @@ endfunction
 // instrument's record always has a bucket.
 task automatic stress_configure(input int unsigned count);
   record_t rec;
+  bit      limited;
   for (int unsigned i = 0; i < count; i++) begin
     if (i % 8 == 0 || i == STRESS_HOT || i == STRESS_HOT + 1) begin
-      rec = stress_record(stress_hot ? (i == STRESS_HOT || $urandom_range(0, 3) == 0) :
-                          ($urandom_range(0, 4) == 0));
+      limited = (stress_hot && i == STRESS_HOT) || ($urandom_range(0, stress_hot ? 3 : 4) == 0);
+      rec = stress_record(limited);
       u_axi.write_window(rec);
     end
     u_axi.write_ok(REG_STAGE, 32'(i));
@@ -92,9 +93,9 @@ endtask
 // Clear the kill and wait for the drain. Every side in flight needs its ack and then perhaps
 // the cancel's ack, so the bound follows the order-entry delay.
 task automatic stress_clear_kill();
-  longint      clear_cycle;
-  longint      limit;
-  logic [31:0] status;
+  longint        clear_cycle;
+  longint        limit;
+  logic   [31:0] status;
   u_axi.kill(1'b0, clear_cycle);
   limit = clock_count + 3 * longint'(u_oe.delay_max) + 6000;
   do begin
@@ -111,7 +112,8 @@ task automatic stress_action(input int unsigned count, input bit quiet_book = 1'
   int unsigned        instrument;
   int unsigned        changed;
   logic signed [31:0] value;
-  int unsigned choice;
+  int unsigned        choice;
+  bit                 limited;
   choice = $urandom_range(0, 9);
 
   // Leave out kills and port stalls while the book is quiet
@@ -121,9 +123,9 @@ task automatic stress_action(input int unsigned count, input bit quiet_book = 1'
       changed = $urandom_range(1, 4);
       for (int unsigned n = 0; n < changed; n++) begin
         instrument = (stress_hot && n == 0) ? STRESS_HOT : $urandom_range(0, count - 1);
-        u_axi.stage(instrument, stress_record(
-                    stress_hot ? (instrument == STRESS_HOT || $urandom_range(0, 1) == 0) :
-                    ($urandom_range(0, 2) == 0)));
+        limited = (stress_hot && instrument == STRESS_HOT) ||
+            ($urandom_range(0, stress_hot ? 1 : 2) == 0);
+        u_axi.stage(instrument, stress_record(limited));
       end
       u_axi.commit(commit_cycle);
       stress_commits++;
@@ -249,7 +251,13 @@ task automatic stress_finish(input int unsigned count = STRESS_INSTRUMENTS);
   stress_print_counters();
   note($sformatf(
        "%0d replays, %0d commits, %0d kills, %0d loads, %0d large fills, %0d sign flips",
-       replay_count, stress_commits, stress_kills, stress_loads, stress_big_fills, stress_flips));
+       replay_count,
+       stress_commits,
+       stress_kills,
+       stress_loads,
+       stress_big_fills,
+       stress_flips
+       ));
 endtask
 
 // Traffic of the mix with fills and control actions
@@ -257,8 +265,12 @@ task automatic stress_run(input mix_e mix, input int unsigned updates);
   stress_hot = (mix == MIX_HOT);
   stress_configure(STRESS_INSTRUMENTS);
   stress_settings(mix, STRESS_INSTRUMENTS);
-  note($sformatf("%0d instruments, %0d updates, %s", STRESS_INSTRUMENTS, updates,
-                 stress_hot ? "hot instrument with binding buckets" : "uniform"));
+  note($sformatf(
+       "%0d instruments, %0d updates, %s",
+       STRESS_INSTRUMENTS,
+       updates,
+       stress_hot ? "hot instrument with binding buckets" : "uniform"
+       ));
   stress_stop = 1'b0;
   fork
     begin
@@ -302,11 +314,11 @@ endtask
 
 task automatic sweep_case(input int offset, input bit replay, input ack_status_e status,
                           ref int unsigned placed, input int book_offset = 0);
-  longint      target;
-  longint      target_cycle;
-  longint      fill_cycle;
-  longint      book_cycle;
-  book_t       book;
+  longint target;
+  longint target_cycle;
+  longint fill_cycle;
+  longint book_cycle;
+  book_t  book;
 
   // Put a request in flight on both sides and hold their acks
   if (book_offset != 0) u_axi.pos_load(SWEEP_INSTRUMENT, 0);
@@ -344,7 +356,8 @@ task automatic sweep_case(input int offset, input bit replay, input ack_status_e
     book = u_book.next_book(SWEEP_INSTRUMENT, SHAPE_NORMAL);
     while (clock_count < target - 1) step();
     u_book.send(book, book_cycle);
-    if (book_cycle != target) fail($sformatf("sweep book taken in %0d, not %0d", book_cycle, target));
+    if (book_cycle != target)
+      fail($sformatf("sweep book taken in %0d, not %0d", book_cycle, target));
   end
 
   // Release anything still held, then settle and check
@@ -408,8 +421,13 @@ task automatic test_stress_ack_sweep();
       sweep_case(offset, replay != 0, status, placed);
       cases++;
       if (offset % 10 == 0) begin
-        note($sformatf("%s sweep at offset %0d, %0d cases, %0d replays placed", replay ? "replay" :
-                       "update", offset, cases, placed));
+        note($sformatf(
+             "%s sweep at offset %0d, %0d cases, %0d replays placed",
+             replay ? "replay" : "update",
+             offset,
+             cases,
+             placed
+             ));
       end
     end
   end
@@ -488,8 +506,13 @@ task automatic test_stress_meet_sweep();
         placed++;
     end
     if (sb.verbose > 0)
-      note($sformatf("commit offset %0d: empty cycle %0d, commit in %0d, aimed at %0d", offset,
-                     target_cycle, handshake - (clock_count - cycle), target_cycle + offset));
+      note($sformatf(
+           "commit offset %0d: empty cycle %0d, commit in %0d, aimed at %0d",
+           offset,
+           target_cycle,
+           handshake - (clock_count - cycle),
+           target_cycle + offset
+           ));
     stress_settle(150);
     sb.final_check_strict(cycle);
     cases++;
@@ -501,7 +524,7 @@ task automatic test_stress_meet_sweep();
   placed = 0;
   for (int offset = 15; offset <= 26; offset++) begin
     u_book.mid_price[SWEEP_INSTRUMENT] += (offset % 2 == 0) ? 32'd9 : -32'd9;
-    book = u_book.next_book(SWEEP_INSTRUMENT, SHAPE_NORMAL);
+    book   = u_book.next_book(SWEEP_INSTRUMENT, SHAPE_NORMAL);
     target = clock_count + 10;
     fork
       begin
@@ -533,7 +556,7 @@ endtask
 // must leave their instruments without live quotes within the starvation bound, and the
 // replays that follow once the stream pauses must quote again.
 task automatic test_stress_starve();
-  longint      triggered   [int unsigned];
+  longint      triggered    [int unsigned];
   longint      filler_end;
   longint      commit_cycle;
   int unsigned instrument;
@@ -567,8 +590,8 @@ task automatic test_stress_starve();
       u_axi.stage(instrument, rec);
       u_axi.commit(commit_cycle);
     end else begin
-      u_fill.push(u_fill.make_fill(instrument, side_e'($urandom_range(0, 1)),
-                                   $urandom_range(1, 40)));
+      u_fill.push(u_fill.make_fill(instrument, side_e'($urandom_range(0, 1)), $urandom_range(1, 40)
+                  ));
     end
     if (!triggered.exists(instrument)) triggered[instrument] = clock_count;
   end
@@ -580,8 +603,14 @@ task automatic test_stress_starve();
   foreach (triggered[i]) begin
     for (int s = 0; s < 2; s++) begin
       if (sb.side_live(i, side_e'(s)) && !sb.sides[i][s].in_flight) begin
-        fail($sformatf("instrument %0d %s still live %0d cycles after its replay was asked for", i,
-                       side_name(side_e'(s)), clock_count - triggered[i]));
+        fail($sformatf(
+             "instrument %0d %s still live %0d cycles after its replay was asked for",
+             i,
+             side_name(
+                 side_e'(s)
+             ),
+             clock_count - triggered[i]
+             ));
       end
     end
     checked++;
@@ -594,13 +623,13 @@ endtask
 // Reset in the middle of the mix, with a transfer held on every port through the reset, each
 // taken in the first cycle its ready is high
 task automatic test_stress_reset();
-  ack_t        ack;
-  logic [31:0] value;
-  logic [ 1:0] read_resp;
-  logic [ 1:0] write_resp;
-  longint      first_ready    [6];
-  longint      first_handshake[6];
-  longint      ready_cycle    [6];
+  ack_t          ack;
+  logic   [31:0] value;
+  logic   [ 1:0] read_resp;
+  logic   [ 1:0] write_resp;
+  longint        first_ready    [6];
+  longint        first_handshake[6];
+  longint        ready_cycle    [6];
 
   ready_cycle = '{2049, 2050, 2050, 2051, 2051, 2050};
   stress_hot  = 1'b0;
@@ -662,11 +691,20 @@ task automatic test_stress_reset();
   wait_ready();
   u_oe.reset_with_engine = 1'b1;
   for (int p = 0; p < 6; p++) begin
-    note($sformatf("port %0d: first ready in cycle %0d, first handshake in cycle %0d", p,
-                   first_ready[p], first_handshake[p]));
+    note($sformatf(
+         "port %0d: first ready in cycle %0d, first handshake in cycle %0d",
+         p,
+         first_ready[p],
+         first_handshake[p]
+         ));
     if (first_handshake[p] != first_ready[p] || first_ready[p] != ready_cycle[p]) begin
-      fail($sformatf("port %0d: first handshake %0d, first ready %0d, specified %0d", p,
-                     first_handshake[p], first_ready[p], ready_cycle[p]));
+      fail($sformatf(
+           "port %0d: first handshake %0d, first ready %0d, specified %0d",
+           p,
+           first_handshake[p],
+           first_ready[p],
+           ready_cycle[p]
+           ));
     end
   end
   step(4);
