@@ -423,7 +423,7 @@ task automatic test_stress_ack_sweep();
       if (offset % 10 == 0) begin
         note($sformatf(
              "%s sweep at offset %0d, %0d cases, %0d replays placed",
-             replay ? "replay" : "update",
+             (replay != 0) ? "replay" : "update",
              offset,
              cases,
              placed
@@ -511,7 +511,7 @@ task automatic test_stress_meet_sweep();
            offset,
            target_cycle,
            handshake - (clock_count - cycle),
-           target_cycle + offset
+           target_cycle + longint'(offset)
            ));
     stress_settle(150);
     sb.final_check_strict(cycle);
