@@ -1115,8 +1115,109 @@ Keeping the resolution short
 Proof
 ~~~~~
 
-The proof of the per-side tracking is described in its own subsection, which is written from the
-results of the proof run.
+The SymbiYosys harness of the decision unit (``formal/decision``) instantiates ``tmq_decision``
+through ``CFG`` at 2 instruments (4 sides) for ``prove`` and ``cover``, and at 4 instruments
+(8 sides) for ``prove_wide``, with ``time_bits`` 8, ``replay_epoch`` 4, and prices, sizes and the
+threshold below 16. After reset the harness runs an initialization sweep of 2 x
+``CFG.instruments`` cycles. From then on every input is free in every cycle: acks with any slot
+and status, bad ones included, fills, limit pulls, entries, replay drops, the kill, the bank
+selects, the generation, the replay pick's ready and ``req_ready_i``. The only assumptions are:
+
+* reset is applied in the first cycle only, and nothing arrives during the sweep,
+* every event names a configured instrument,
+* an ack beat that is not accepted holds valid and its data until the handshake,
+* ``token_depth << token_shift`` stays below 2^(``time_bits`` - 2), as a reduced build of the
+  token module requires.
+
+Token availability is cut to a free input, because the buckets can only hold a request back and
+have their own testbench. The stage 1 and stage 18 inputs of an update are not tied together,
+which admits every real pairing and more. An ack is valid exactly as the interface specification
+defines it, from the port history.
+
+Yosys reads the unit in two passes. The first ignores the unit's own concurrent assertions,
+which read_slang refuses, and the harness read in the second states each property as one
+expression over registered history.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - One request per side
+     - No request is issued on a side still in flight after this cycle's ack, and never two for
+       one side in one cycle.
+   * - Own flight
+     - A flight starts only by an issue and ends only by its own valid ack or a kill withdrawal.
+       The kind of a request in flight never changes.
+   * - Requote after ack
+     - An ack that finds requote after ack sets the instrument's replay bit, outside the kill.
+   * - Cancel kept
+     - A decided cancel is issued, made owed or set as cancel after ack. An owed cancel on a
+       live side is cleared only by its issue, by the side leaving live, or by a decision when
+       it is not forced. Cancel after ack is cleared only at the end of its flight or by a
+       decision when it is not forced. A flight that ends live under cancel after ack, the kill
+       or a withdrawal leaves the cancel issued or owed. Owed is set only on a live side that
+       is not in flight.
+   * - Kill drained
+     - Once STATUS kill draining falls, no side is live or in flight.
+   * - Request stream
+     - ``req_valid_o`` that is not accepted stays high with ``req_o`` unchanged.
+   * - Kill bound
+     - No new or replace beat becomes valid from k+4 of a KILL write.
+   * - Slot
+     - Every beat's slot names its own side.
+
+Further invariants are proved together with these: the sent flag matches the beats seen, every
+request in flight that has not been sent waits exactly once in a queue or the output register
+with its kind, the scanner stays within range, and every side is clear during the sweep.
+
+Each property also stands as a concurrent assertion in the RTL (``tmq_decision_sides``,
+``tmq_decision_resolve``, ``tmq_decision_output`` and ``tmq_decision``), so every top-level test
+checks it in the simulator. ``random_kill``, ``random_harsh``, ``random_hot`` and the kill tests
+exercise all of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Size
+     - Result
+     - Run time
+   * - ``prove``
+     - 2 instruments
+     - Passed (k-induction, depth 6)
+     - 45 to 85 s
+   * - ``prove_wide``
+     - 4 instruments
+     - Passed (k-induction, depth 6)
+     - 4 min 44 s, not run by ``make formal``
+   * - ``cover``
+     - 2 instruments
+     - All five covers reached by step 12 (depth 13)
+     - 77 to 165 s
+
+The run times were measured on a machine under heavy load. The 8-instrument size was not run.
+
+To check that the properties can fail, the ``prove`` task was run as a bounded check of depth 14
+against copies of the RTL with one fault each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Failed property
+   * - Requote after ack does not set the replay bit
+     - Requote after ack
+   * - A cancel without budget is not made owed
+     - Cancel kept
+   * - The ack check ignores the slot
+     - One request per side
+   * - The kill drains without waiting for sides in flight
+     - Kill drained
+   * - The resolution's scanner step ignores whether the side is in flight
+     - No counterexample within 14 steps, because the side state filters the scanner's
+       candidates. The full proof does not close with this fault.
 
 Configuration and commit
 ------------------------
