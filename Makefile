@@ -133,7 +133,7 @@ coverage:
 	  $(PYTHON) dv/run_tests.py || status=1; \
 	  verilator_coverage --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/*.dat; \
 	  verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/*.dat > /dev/null; \
-	  $(PYTHON) scripts/coverage.py $(BUILD)/coverage/coverage.info | tee $(BUILD)/coverage/summary.txt || status=1; \
+	  $(PYTHON) scripts/coverage.py $(BUILD)/coverage/coverage.info $(BUILD)/coverage/*.dat | tee $(BUILD)/coverage/summary.txt || status=1; \
 	  exit $$status
 
 # The wider proofs take longer than CI allows: FORMAL_TASKS="prove prove_wide cover" runs them

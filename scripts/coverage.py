@@ -1,19 +1,33 @@
 #!/usr/bin/env python3
-"""RTL line and branch coverage from an lcov file."""
+"""RTL line and branch coverage from an lcov file, and cover points from the coverage data."""
 
+import os
 import sys
 from collections import defaultdict
 
 TARGET = 90.0
 
+# Corner cases of the requirements, as covergroup bins, each to be hit at least once
+REQUIRED_BINS = {
+    "cg_tmq_book_shape.cp_shape.bid_only": "one-sided book (bid only)",
+    "cg_tmq_book_shape.cp_shape.ask_only": "one-sided book (ask only)",
+    "cg_tmq_book_shape.cp_shape.locked": "locked book",
+    "cg_tmq_band_rounding.cp_rounding.into_next_band": "rounded price crosses a band edge",
+    "cg_tmq_band_rounding.cp_rounding.onto_edge": "rounded price lands on a band edge",
+    "cg_tmq_commit_update.cp_offset.same_cycle": "commit in the cycle of an update",
+    "cg_tmq_fill_flip.cx_flip_replace.flips_sign_x_replace_in_flight":
+        "fill flips the position with a replace in flight",
+    "cg_tmq_kill_port.cp_port.stalled": "request stream backpressured during a kill",
+}
 
-def main() -> int:
-    path = sys.argv[1]
+COVERGROUP_PAGE = "v_covergroup/"
+
+
+def read_lcov(path):
+    """Collect hit counts of the RTL files alone."""
     lines = defaultdict(dict)
     branches = defaultdict(dict)
     source = None
-
-    # Collect hit counts of the RTL files alone
     with open(path, encoding="utf-8") as handle:
         for record in handle:
             record = record.strip()
@@ -27,8 +41,34 @@ def main() -> int:
                 key = (line, block, branch)
                 hits = 0 if count == "-" else int(count)
                 branches[source][key] = max(branches[source].get(key, 0), hits)
+    return lines, branches
 
-    # Report each file and the total
+
+def read_bins(paths):
+    """Sum the covergroup bins over every data file.
+
+    A data line reads C '<fields>' <count>, where fields are key and value pairs, each pair
+    opened by \\x01 and split by \\x02. A bin's full name is its hierarchy field (h).
+    """
+    bins = defaultdict(int)
+    for path in paths:
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            for record in handle:
+                if not record.startswith("C '"):
+                    continue
+                body, _, count = record.rstrip("\n").rpartition("' ")
+                fields = {}
+                for pair in body[3:].split("\x01"):
+                    key, _, value = pair.partition("\x02")
+                    fields[key] = value
+                if not fields.get("page", "").startswith(COVERGROUP_PAGE):
+                    continue
+                bins[fields.get("h", "?")] += int(count)
+    return bins
+
+
+def report_lines(lines, branches):
+    """Print each file and the total, and return the two shares."""
     totals = [0, 0, 0, 0]
     print(f"{'file':40} {'lines':>15} {'branches':>15}")
     for source in sorted(set(lines) | set(branches)):
@@ -39,11 +79,56 @@ def main() -> int:
             len(branches[source]),
         ]
         totals = [total + count for total, count in zip(totals, counts)]
-        print(f"{source:40} {counts[0]:>7}/{counts[1]:<7} {counts[2]:>7}/{counts[3]:<7}")
+        shares = [100.0 * counts[0] / max(counts[1], 1), 100.0 * counts[2] / max(counts[3], 1)]
+        short = " <" if min(shares) < TARGET else ""
+        print(f"{source:40} {counts[0]:>7}/{counts[1]:<7} {counts[2]:>7}/{counts[3]:<7} "
+              f"{shares[0]:5.1f}% {shares[1]:5.1f}%{short}")
     line_share = 100.0 * totals[0] / max(totals[1], 1)
     branch_share = 100.0 * totals[2] / max(totals[3], 1)
-    print(f"coverage: lines {line_share:.1f}%, branches {branch_share:.1f}%, target {TARGET:.0f}%")
-    return 0 if min(line_share, branch_share) >= TARGET else 1
+    print(f"coverage: lines {totals[0]}/{totals[1]} {line_share:.1f}%, "
+          f"branches {totals[2]}/{totals[3]} {branch_share:.1f}%, target {TARGET:.0f}%")
+    return line_share, branch_share, totals[1] > 0 and totals[3] > 0
+
+
+def report_bins(bins):
+    """Print every bin, then the required ones, and return whether all required were hit."""
+    print(f"cover points: {len(bins)} bins in the data")
+    for name in sorted(bins):
+        mark = "required" if name in REQUIRED_BINS else ""
+        print(f"  {name:70} {bins[name]:>9} {mark}")
+    passed = bool(bins)
+    if not bins:
+        print("cover points: the data holds no covergroup bins")
+    for name, label in REQUIRED_BINS.items():
+        hits = bins.get(name)
+        if hits is None:
+            print(f"cover points: {name} ({label}) missing from the data")
+            passed = False
+        elif hits == 0:
+            print(f"cover points: {name} ({label}) never hit")
+            passed = False
+    hit = sum(bins.get(name, 0) > 0 for name in REQUIRED_BINS)
+    print(f"cover points: {hit} of {len(REQUIRED_BINS)} required bins hit")
+    return passed
+
+
+def main() -> int:
+    if len(sys.argv) < 3:
+        print("usage: coverage.py COVERAGE.info DATA.dat...")
+        return 1
+    missing = [path for path in sys.argv[1:] if not os.path.isfile(path)]
+    if missing:
+        print(f"coverage: no such file {' '.join(missing)}")
+        return 1
+    lines, branches = read_lcov(sys.argv[1])
+    bins = read_bins(sys.argv[2:])
+
+    line_share, branch_share, counted = report_lines(lines, branches)
+    bins_passed = report_bins(bins)
+
+    passed = counted and min(line_share, branch_share) >= TARGET and bins_passed
+    print(f"coverage: {'passed' if passed else 'FAILED'}")
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":
