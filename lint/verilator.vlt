@@ -21,3 +21,26 @@ lint_off -rule PROCASSINIT -file "*dv/*"
 // The design is inlined into the testbench top, whose task step then seems to be hidden by
 // an argument of the same name, although the two scopes never meet
 lint_off -rule VARHIDDEN -file "*rtl/tmq_decision_tokens.sv" -match "*'step'*"
+
+// Coverage exclusions
+
+// A stage command's derivation runs at least four divisions, far longer than the 24-cycle
+// guard of the commit before it, so a derivation never ends inside the guard at the full size
+coverage_off -file "*rtl/tmq_config.sv" -lines 450-454
+
+// The stage state is reset and only ever loaded with one of its five states
+coverage_off -file "*rtl/tmq_config.sv" -lines 461-463
+
+// The four derivation states fill the two-bit state register, so the default arm is never taken
+coverage_off -file "*rtl/tmq_config_derive.sv" -lines 308-310
+
+// The simulator places the counters of an if-else chain whose arms return after the return,
+// so they read zero although every arm runs. The request kinds in the cover points show each
+// action, and the model checks every raw price.
+coverage_off -file "*rtl/tmq_decision_resolve.sv" -lines 224-229
+coverage_off -file "*rtl/tmq_inventory.sv" -lines 226-231
+
+// The idle tick comes once every 2^46 cycles at the full time width. The unit testbench of
+// the token buckets runs a 16-bit time, whose long idle periods take this path.
+coverage_off -file "*rtl/tmq_decision_tokens.sv" -lines 277-279
+coverage_off -file "*rtl/tmq_decision_tokens.sv" -lines 294
