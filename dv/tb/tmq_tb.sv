@@ -1116,6 +1116,7 @@ module tmq_tb;
   `include "tmq_tests_units.svh"
   `include "tmq_tests_inflight.svh"
   `include "tmq_tests_replay.svh"
+  `include "tmq_tests_coverage.svh"
 
   `undef TMQ_TEST
 
