@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """RTL line and branch coverage from an lcov file, and cover points from the coverage data."""
 
+import glob
 import os
 import sys
 from collections import defaultdict
@@ -124,6 +125,10 @@ def main() -> int:
     bins = read_bins(sys.argv[2:])
 
     line_share, branch_share, counted = report_lines(lines, branches)
+    uncounted = sorted(set(glob.glob("rtl/**/*.sv", recursive=True)) - set(lines) - set(branches))
+    if uncounted:
+        print(f"coverage: no points in {len(uncounted)} RTL files (packages, or not built in): "
+              + " ".join(uncounted))
     bins_passed = report_bins(bins)
 
     passed = counted and min(line_share, branch_share) >= TARGET and bins_passed
