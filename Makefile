@@ -117,12 +117,10 @@ synth:
 	$(PYTHON) tools/hooks/run_record.py $(BUILD)/synth/run.json
 	@echo "synth: reports in $(BUILD)/synth"
 
-# Build the C++ unoptimized, because the tests inline into one coroutine that gcc takes over
-# half an hour to optimize
 coverage:
 	@mkdir -p $(BUILD)/coverage
 	@echo "coverage: build $(TB_TOP) with line and branch coverage"
-	$(VERILATOR) --binary -CFLAGS -O0 --timing --assert --coverage-line --coverage-user --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	$(VERILATOR) --binary --timing --assert --coverage-line --coverage-user --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	  -Wno-fatal lint/verilator.vlt --top-module $(TB_TOP) \
 	  -f $(RTL_F) -f $(MACROS_F) -f $(TB_F) \
 	  --Mdir $(BUILD)/coverage/obj -o V$(TB_TOP) -j 0
