@@ -1161,6 +1161,7 @@ module tmq_tb;
   `include "tmq_tests_inflight.svh"
   `include "tmq_tests_replay.svh"
   `include "tmq_tests_stress.svh"
+  `include "tmq_tests_coverage.svh"
 
   `undef TMQ_TEST
 
