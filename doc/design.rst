@@ -47,9 +47,9 @@ Units
      - Registers, counters, configuration slices, bank select, staged bits, generation, kill
 
 Shared pieces are the package ``tmq_pkg`` (one configuration struct, the port records, the record
-slices and the bundles between units), the RAM wrappers ``tmq_ram_1r1w`` and ``tmq_ram_1rw``, the
-reset synchronizer ``tmq_reset_sync``, the skid buffer ``tmq_skid`` and the FIFO ``tmq_fifo``. The
-top level ``tmq_top`` only connects the units, and gates every port handshake with the synchronized
+slices and the bundles between units), the RAM wrappers ``tmq_ram_1r1w`` and ``tmq_ram_1rw`` and the
+reset synchronizer ``tmq_reset_sync``. The request queues of the decision unit are built into its
+output stage, so the engine has no generic FIFO or skid buffer. The top level ``tmq_top`` only connects the units, and gates every port handshake with the synchronized
 reset level.
 
 Every unit reads its configuration slice through a read port of ``tmq_config`` with the address

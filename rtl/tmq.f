@@ -6,8 +6,6 @@ rtl/tmq_ram_pkg.sv
 rtl/tmq_ram_1r1w.sv
 rtl/tmq_ram_1rw.sv
 rtl/tmq_reset_sync.sv
-rtl/tmq_skid.sv
-rtl/tmq_fifo.sv
 rtl/tmq_lzc.sv
 rtl/tmq_ingress_replay.sv
 rtl/tmq_ingress.sv
