@@ -166,7 +166,7 @@ gl:
 coverage:
 	@mkdir -p $(BUILD)/coverage
 	@echo "coverage: build $(TB_TOP) with line and branch coverage"
-	$(VERILATOR) --binary -CFLAGS -O0 --timing --assert --coverage-line --coverage-user --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	$(VERILATOR) --binary --timing --assert --coverage-line --coverage-user --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	  -Wno-fatal lint/verilator.vlt --top-module $(TB_TOP) \
 	  -f $(RTL_F) -f $(MACROS_F) -f $(TB_F) \
 	  --Mdir $(BUILD)/coverage/obj -o V$(TB_TOP) -j 0
@@ -177,7 +177,7 @@ coverage:
 	  $(PYTHON) dv/run_tests.py || status=1; \
 	  verilator_coverage --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/*.dat; \
 	  verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/*.dat > /dev/null; \
-	  $(PYTHON) scripts/coverage.py $(BUILD)/coverage/coverage.info | tee $(BUILD)/coverage/summary.txt || status=1; \
+	  $(PYTHON) scripts/coverage.py $(BUILD)/coverage/coverage.info $(BUILD)/coverage/*.dat | tee $(BUILD)/coverage/summary.txt || status=1; \
 	  exit $$status
 
 # The wider proofs take longer than CI allows: FORMAL_TASKS="prove prove_wide cover" runs them

@@ -4,9 +4,11 @@ Tamarack-MMQG design
 The engine is one fixed-latency pipeline on one clock (575 MHz, 1.739 ns). Every book update is
 accepted in one cycle, passes every stage exactly once and in arrival order, and leaves its
 requests in the output register at the end of cycle 22, so the first request beat of an update is
-valid in cycle 23 against a limit of 24. Nothing in the pipeline stalls. Fills, acks and the
-configuration port have short paths of their own that meet the pipeline at fixed stages, and the
-decision unit applies all of their effects at one resolution point in cycle 21.
+valid in cycle 23 against a limit of 24. Nothing in the pipeline stalls. In a cycle without a book
+beat, the ingress can inject a replay of an instrument's stored book instead, which then passes
+the pipeline like any update. Fills, acks and the configuration port have short paths of their
+own that meet the pipeline at fixed stages, and the decision unit applies all of their effects at
+one resolution point in cycle 21.
 
 You can read this document beside the interface specification, which gives the behavior at the
 ports. This document describes how the RTL produces it.
@@ -22,8 +24,8 @@ Units
      - Modules
      - State it owns
    * - Ingress and instrument state
-     - ``tmq_ingress``
-     - Sequence RAM, initialization sweep
+     - ``tmq_ingress``, ``tmq_ingress_replay``
+     - Sequence RAM, book store, replay prefetch register, initialization sweep
    * - Reciprocal
      - ``tmq_recip``, ``tmq_recip_coeff_pkg``
      - Coefficient table (generated constant)
@@ -32,21 +34,22 @@ Units
      - None beyond its pipeline
    * - Inventory and skew
      - ``tmq_inventory``, ``tmq_inventory_fill``
-     - Position RAMs A and B
+     - Position RAMs A and B, limit check of the fill path
    * - Tick and constraint
      - ``tmq_constraint``
      - None beyond its pipeline
    * - Quote decision and throttle
      - ``tmq_decision`` and ``tmq_decision_*``
-     - Slots, live-quote RAMs, token RAM, global bucket, per-side flags
+     - Per-side control flops, quote data RAMs, token RAM, global bucket, replay bits and
+       starved marks, request queues
    * - Configuration and commit
      - ``tmq_config`` and ``tmq_config_*``
      - Registers, counters, configuration slices, bank select, staged bits, generation, kill
 
 Shared pieces are the package ``tmq_pkg`` (one configuration struct, the port records, the record
-slices and the bundles between units), the RAM wrappers ``tmq_ram_1r1w`` and ``tmq_ram_1rw``, the
-reset synchronizer ``tmq_reset_sync``, the skid buffer ``tmq_skid`` and the FIFO ``tmq_fifo``. The
-top level ``tmq_top`` only connects the units, and gates every port handshake with the synchronized
+slices and the bundles between units), the RAM wrappers ``tmq_ram_1r1w`` and ``tmq_ram_1rw`` and the
+reset synchronizer ``tmq_reset_sync``. The request queues of the decision unit are built into its
+output stage, so the engine has no generic FIFO or skid buffer. The top level ``tmq_top`` only connects the units, and gates every port handshake with the synchronized
 reset level.
 
 Every unit reads its configuration slice through a read port of ``tmq_config`` with the address
@@ -57,8 +60,9 @@ Pipeline
 --------
 
 Stage *k* is the logic between the registers at the end of cycles *k* - 1 and *k*, with cycle 0
-the book handshake. Each stage holds at most one 16 x 16 multiply (1.5 ns at the slow corner) or
-one 32-bit add (1.1 ns) plus selection. The estimates are those of the unit sections below.
+the entry cycle (the book handshake, or the injection of a replay). Each stage holds at most one
+16 x 16 multiply (1.5 ns at the slow corner) or one 32-bit add (1.1 ns) plus selection. The
+estimates are those of the unit sections below.
 
 .. list-table::
    :header-rows: 1
@@ -70,11 +74,11 @@ one 32-bit add (1.1 ns) plus selection. The estimates are those of the unit sect
      - Estimate
    * - 0
      - ingress
-     - input register
+     - input register, loaded with the book beat or the held replay
      - 0.1 ns
    * - 1
      - ingress
-     - sequence RAM read, bank select and generation sampled, ``upd_t`` out
+     - sequence RAM read, bank select and generation sampled, entry report, ``upd_t`` out
      - 0.5 ns
    * - 2
      - ingress
@@ -88,9 +92,13 @@ one 32-bit add (1.1 ns) plus selection. The estimates are those of the unit sect
      - inventory
      - position RAM B read (snapshot), inventory slice read
      - 0.3 ns
+   * - 2
+     - decision
+     - token RAM and decision slice read, addressed from the stage 1 context
+     - see the decision section
    * - 3
      - ingress
-     - stale and gap verdict, sequence RAM write, ``verdict_t`` out
+     - stale and gap verdict, sequence RAM and book store write, stale report, ``verdict_t`` out
      - 0.4 ns
    * - 3
      - fair value
@@ -136,26 +144,31 @@ one 32-bit add (1.1 ns) plus selection. The estimates are those of the unit sect
      - constraint
      - price times M (two stages), quotient times tick (two stages), exact correction
      - 1.5 ns
+   * - 17 to 19
+     - decision
+     - token refill bounds, alongside the constraint unit
+     - see the decision section
    * - 18
      - constraint
      - range and collar checks, side enables, ``cons_t`` out
      - 1.2 ns
    * - 19
      - decision
-     - live-quote and token RAM reads, slot compare, decision slice read
-     - 0.7 ns
+     - quote data RAM read (both entries of both sides)
+     - see the decision section
    * - 20
      - decision
-     - compares against every live value the resolution can meet, bucket refill, fill window
+     - forwarding of the quote writes, move compares, fill window, side state read, token
+       options
      - see the decision section
    * - 21
      - decision
-     - resolution of acks, fills, decisions and kill
+     - resolution of the ack, fill, limit pull, decision, scanner and kill withdrawal
      - see the decision section
    * - 22
      - decision
      - send selection into the output register
-     - 1.5 ns
+     - see the decision section
 
 
 Ingress and instrument state
@@ -165,20 +178,25 @@ The ingress takes one book update per cycle and never stalls. Each update is reg
 handshake, looks up the sequence state of its instrument, and leaves the unit twice: as ``upd_o``
 at the end of cycle 1, carrying the book, the bank select of its instrument and the generation,
 and as ``verdict_o`` at the end of cycle 3, carrying the stale and gap flags. Stage 1 samples
-``bank_select_i`` and ``generation_i``, so an update handshaked in cycle *u* sees the values
-present in cycle *u* + 1.
+``bank_select_i`` and ``generation_i``, so an update entering in cycle *u* sees the values
+present in cycle *u* + 1. In a cycle without a book handshake, the stage 0 register can take a
+replay instead (`Book store and replays`_). The entry cycle *u* of an update is then the cycle of
+its handshake or of its injection, and everything below counts from it.
 
 The sequence RAM holds one entry per instrument: a seen bit and the last accepted sequence
 number (1,024 x 33 bits). The difference ``seq - last`` is taken as a signed 32-bit number, so
-sequence numbers may wrap. The first update after reset is always accepted. After that an update
-with a difference of zero or less is stale and leaves the RAM unchanged, and one with a
-difference above one is accepted and flagged as a gap.
+sequence numbers may wrap. The first update after reset is always accepted. After that a book
+update with a difference of zero or less is stale and leaves the RAM unchanged, and one with a
+difference above one is accepted and flagged as a gap. A replay passes only when the seen bit is
+set and the difference is exactly zero, so it carries the last accepted record of its
+instrument. Otherwise it is stale. A replay never writes the sequence RAM or the book store and
+is never flagged as a gap.
 
 Pipeline
 ~~~~~~~~
 
-The delay estimates are for the slow corner. Stage 2 is the latest path found by synthesis, which
-also met a 0.9 ns clock on this unit alone. The other figures are estimated from logic depth.
+The delay estimates are for the slow corner, from logic depth. The synthesis figures of the unit
+are given in `Synthesis`_.
 
 .. list-table::
    :header-rows: 1
@@ -190,30 +208,32 @@ also met a 0.9 ns clock on this unit alone. The other figures are estimated from
      - Estimate
    * - 0
      - *u*
-     - book loaded every cycle, qualified by the handshake in ``valid_s0``
-     - ``book_s0``, ``valid_s0``
+     - book beat on a handshake, otherwise the held replay, loaded every cycle and qualified by
+       ``valid_s0``
+     - ``book_s0``, ``valid_s0``, ``replay_s0``
      - 0.1 ns
    * - 1
      - *u* + 1
-     - sequence RAM read address, 1,024-to-1 bank select mux, generation and the instrument
-       compare with update *u* - 2
+     - entry report, sequence RAM read address, 1,024-to-1 bank select mux, generation and the
+       instrument compare with update *u* - 2
      - ``upd_s1`` (``upd_o``), ``older_same_s1``
      - 0.5 ns
    * - 2
      - *u* + 2
      - RAM output (0.22 ns clock to output and the row mux), bypass of update *u* - 2, and two
        32-bit differences (against update *u* - 1 and against the older state)
-     - ``diff_prev_s2``, ``diff_older_s2``, ``older_seen_s2``, ``prev_same_s2``
+     - ``diff_prev_s2``, ``diff_older_s2``, ``older_seen_s2``, ``prev_same_s2``, the levels and
+       sequence number for the book store
      - 0.76 ns
    * - 3
      - *u* + 3
-     - choice of difference, zero, sign and one detection, the stale and gap flags, the RAM write
-       and the gap event
-     - ``verdict_s3`` (``verdict_o``), ``accept_s3``
+     - choice of difference, zero, sign and one detection, the stale and gap flags, the sequence
+       RAM and book store writes, the stale report and the gap event
+     - ``verdict_s3`` (``verdict_o``), ``write_s3``
      - 0.35 ns
 
-An accepted update writes ``{1, seq}`` at the end of cycle *u* + 3. The read of a later update
-*v* is issued in cycle *v* + 1 and sees every write that landed at the end of cycle *v* or
+An accepted book update writes ``{1, seq}`` at the end of cycle *u* + 3. The read of a later
+update *v* is issued in cycle *v* + 1 and sees every write that landed at the end of cycle *v* or
 earlier. The two younger updates are covered by forwarding:
 
 .. list-table::
@@ -223,30 +243,93 @@ earlier. The two younger updates are covered by forwarding:
      - Where update *u* finds its state
    * - *u* - 1
      - The difference against its sequence number is formed in stage 2 and chosen in stage 3 if
-       *u* - 1 was accepted, which by then is a register.
+       *u* - 1 wrote, which by then is a register.
    * - *u* - 2
-     - The stage 3 register replaces the RAM output in stage 2 if *u* - 2 was accepted.
+     - The stage 3 register replaces the RAM output in stage 2 if *u* - 2 wrote.
    * - *u* - 3 and older
      - The RAM read.
 
-A stale update in between is skipped, because it writes nothing and its accept bit is low. The
-instrument compare for *u* - 2 is made in stage 1 so that only an AND gate sits in front of the
-stage 2 subtractor.
+A stale update or a replay in between is skipped, because it writes nothing and its write bit is
+low. The instrument compare for *u* - 2 is made in stage 1 so that only an AND gate sits in front
+of the stage 2 subtractor.
+
+Book store and replays
+~~~~~~~~~~~~~~~~~~~~~~
+
+``tmq_ingress_replay`` keeps the book store and the prefetch register. The book store holds, for
+every instrument, a seen bit, the sequence number and the six levels of the latest book update
+with verdict accepted or gap (1,024 x 417 bits, 1R1W). The stage 3 write of the sequence RAM
+writes it too, at the end of *u* + 3, from the stage 2 registers. The initialization sweep clears
+it, so an instrument without a book update since reset has its seen bit clear.
+
+The decision unit offers one instrument at a time on the pick handshake
+(``replay_pick_valid_i``, ``replay_pick_ready_o``). The ingress is ready when the sweep is over
+and the prefetch register is empty and not being loaded. A replay then runs as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Replay path
+   * - *p*
+     - Pick handshake. The book store is read at the picked instrument. A store write of the
+       same instrument in this cycle is remembered, because the read returns the old record.
+   * - *p* + 1
+     - The record arrives. It is held from *p* + 2 only if its seen bit is set and no write of
+       its instrument landed in *p* or *p* + 1.
+   * - *p* + 2 on
+     - The held record is injected into the stage 0 register in the first cycle without a book
+       handshake, with the replay mark. A store write of its instrument while it waits discards
+       it.
+
+The ingress is ready for the next pick in the cycle after the injection, so at most one replay
+enters every three cycles. ``book_ready_o`` never depends on the replay path. A pick that is
+discarded leaves the replay bit set in the decision unit, which offers the instrument again
+later.
+
+A held record cannot be older than the book store, but a book update that entered in *u* - 3 to
+*u* - 1 has not yet written the store when the replay enters in *u*. The sequence check catches
+exactly that case, because the replay's sequence number then differs from the last accepted
+one.
+
+Reports to the decision unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Port
+     - Seen in cycle
+     - Contents
+   * - ``entry_o``
+     - *u* + 1
+     - Instrument of every entry, book update or replay, taken from the stage 0 register. The
+       decision unit clears the replay bit as of cycle *u*.
+   * - ``replay_drop_o``
+     - *u* + 3
+     - Instrument of every stale book update and every dropped replay. The decision unit sets
+       the replay bit again at the end of *u* + 3.
+   * - ``upd_o.ctx.replay``
+     - *u* + 2
+     - Replay mark, carried with the update to the decision unit
 
 Initialization
 ~~~~~~~~~~~~~~
 
 After reset is released, ``init_active_o`` stays high for 2,048 cycles while ``init_index_o``
-counts from 0 to 2,047. The ingress zeroes the sequence RAM at the indices below the instrument
-count. ``book_ready_o`` is low during reset and during the sweep, and rises in the first cycle in
-which ``init_active_o`` is low.
+counts from 0 to 2,047. The ingress zeroes the sequence RAM and the book store at the indices
+below the instrument count. ``book_ready_o`` is low during reset and during the sweep, and rises
+in the first cycle in which ``init_active_o`` is low.
 
 Events
 ~~~~~~
 
-``events_o.accepted`` is 1 in every cycle with a book handshake, and ``events_o.gap`` is 1 in
-stage 3 of an update flagged as a gap. Both are combinational, so you should register
-``events_o`` before summing it into the counters. Every other field is zero.
+``events_o.accepted`` is 1 in every cycle with a book handshake and ``events_o.replays`` in every
+cycle with an injection. ``events_o.gap`` and ``events_o.replay_dropped`` are 1 in stage 3 of a
+book update flagged as a gap and of a dropped replay. All four are combinational, so you should
+register ``events_o`` before summing it into the counters. Every other field is zero.
 
 RAM wrappers
 ~~~~~~~~~~~~
@@ -280,14 +363,20 @@ read the behavioral models in ``rtl/macros/``.
      - 2
      - ``fakeregfile_128x64``, 8 x 1
      - 16
-   * - Live quote
-     - 1,024 x 128
+   * - Book store
+     - 1,024 x 417
      - 1R1W
      - 1
-     - ``fakeregfile_128x64``, 8 x 2
-     - 16
+     - ``fakeregfile_128x64``, 8 x 7
+     - 56
+   * - Quote data (two entries per side, three copies)
+     - 1,024 x 64
+     - 1R1W
+     - 12
+     - ``fakeregfile_128x64``, 8 x 1
+     - 96
    * - Token bucket
-     - 1,024 x 56
+     - 1,024 x 48
      - 1R1W
      - 1
      - ``fakeregfile_128x64``, 8 x 1
@@ -316,11 +405,17 @@ read the behavioral models in ``rtl/macros/``.
      - 2
      - ``fakeram7_2048x39``, 1 x 2
      - 4
+   * - Fill slice
+     - 2,048 x 32
+     - 1RW
+     - 2
+     - ``fakeram7_2048x39``, 1 x 1
+     - 2
 
-In all, the design places 48 ``fakeregfile_128x64`` (about 13,200 um2) and 38
-``fakeram7_2048x39`` (about 127,400 um2), by the Liberty areas. The wider configuration slices
+In all, the design places 184 ``fakeregfile_128x64`` (about 50,600 um2) and 40
+``fakeram7_2048x39`` (about 134,200 um2), by the Liberty areas. The wider configuration slices
 waste little of the 39-bit macro width (273 bits for 260, exactly 390 for 390), while the
-33-bit and 56-bit 1R1W arrays leave part of each 64-bit register file unused.
+33-bit, 48-bit and 417-bit 1R1W arrays leave part of their 64-bit register files unused.
 
 
 Fair value and reciprocal
@@ -469,13 +564,28 @@ A fill handshaked in cycle *f* moves through the fill path as follows.
      - RAM A returns the old position. If the previous cycle wrote the same instrument, that
        value is forwarded instead, because the RAM read ran alongside the write. The fill
        quantity is added with saturation at -2^31 and 2^31-1, and the sum is written into both
-       RAMs at the end of the cycle. ``fill_evt_o`` is asserted.
+       RAMs and into the forwarding register at the end of the cycle. ``fill_evt_o`` is
+       asserted, and the fill slice is read at {bank select in *f* + 1, instrument}.
    * - *f* + 2
-     - Both RAMs hold the new position.
+     - Both RAMs hold the new position. The soft limit arrives from the fill slice, and the new
+       position, taken from the forwarding register, is compared with +soft_limit and
+       -soft_limit in parallel, on 34 bits.
+   * - *f* + 3
+     - ``pull_evt_o`` names the instrument and its exposure-increasing side when the position
+       is past the limit: the bid when it is above +soft_limit, the ask when it is below
+       -soft_limit. The decision unit applies the pull at step 3 of its resolution in this
+       cycle.
 
 Only the write of the previous cycle needs forwarding: a write two or more cycles earlier has
 landed before the read. Fills of +5 and +3 in consecutive cycles of one instrument therefore
 leave +8.
+
+The limit pull is the fill path's own check, so the limits hold even while no update of the
+instrument can pass the pipeline. It reads ``fill_slice_t`` (the soft limit alone) through a
+read port of its own on ``tmq_config``, kept in two copies like every slice, so it never competes
+with the pipeline's reads. The bank select of cycle *f* + 1 chooses the record, and stage writes
+only reach the inactive bank, so the read always finds a committed record. Position loads and
+read-backs read no slice and pull nothing.
 
 A position command arrives as a one-cycle pulse in cycle *c*. ``fill_ready_o`` is low in that
 cycle, so a waiting fill is taken in *c* + 1 or later. A load writes its value at the end of
@@ -638,154 +748,434 @@ At 8 bits the base case did not finish within 5 minutes, so no wider proof was r
 Quote decision and throttle
 ---------------------------
 
-The unit takes the constrained quote of every update at the end of cycle 18, decides each side
-against the live quote or the request in flight, and changes all of its state at one resolution
-point in cycle 21. Every value the resolution could need is compared in cycle 20 against each value
-that the ack path or the previous update can leave behind, so the resolution only selects among
-finished compares.
+The unit takes the constrained quote of every update at the end of cycle 18 and decides each of
+its two sides at the resolution in cycle 21. Each of the 2,048 sides is tracked on its own, with
+its index {instrument, side} as the slot number of its requests. The control state of a side is
+a set of flops, and its quote data (price and quantity) sits in RAM in two entries, one for the
+live quote and one for the request in flight, with a pointer flop that says which is which. The
+ack path, the fill path, the limit pull, the owed-cancel scanner and the kill withdrawal all
+change the same state, and every change is made at the resolution in the order given in the
+interface specification (section Resolution). Stages 19 and 20 compare the desired quote
+with every value that the resolution could pick, so stage 21 selects among finished compares.
 
 Modules
 ~~~~~~~
 
-==========================  ====================================================================
-Module                      Contents
-==========================  ====================================================================
-tmq_decision                Stages 19 and 20, live-quote RAMs, fill window, ack and fill
-                            registers, kill drain, event registers
-tmq_decision_pkg            Slot, request, pending and view types
-tmq_decision_resolve        Ack check and effects, side views, actions, resources, decisions,
-                            scanner gate, descriptors of the last resolution
-tmq_decision_slots          64 slots in flops, per-slot update of every step, kill conversion,
-                            free count and free-slot picks
-tmq_decision_flags          Live, refresh and owed flags, 2,048 bits each
-tmq_decision_tokens         Bucket RAM, bucket candidates, global bucket, cycle counters
-tmq_decision_output         Direct queue (4), release queue (64), budget terms, output register
-tmq_decision_scanner        Chunk walk over the owed flags, scanner copy of the live-quote RAMs
-==========================  ====================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Contents
+   * - ``tmq_decision``
+     - Stages 19 and 20, threshold delay line, fill window, ack and fill registers, early
+       compares of the ack and fill against the update, kill and drain, event register
+   * - ``tmq_decision_pkg``
+     - Side state, side writes and marks, stage 20 view, decision record, quote write, ack
+       step, the pull of one side
+   * - ``tmq_decision_sides``
+     - Control flops of the 2,048 sides, merge of every step's writes, five read ports, owed
+       sides of one chunk for the scanner, live and busy reductions
+   * - ``tmq_decision_quotes``
+     - Quote data RAMs of the pipeline, the ack path and the scanner, delayed write, forwarding
+       of the two resolutions that the stage 19 read misses
+   * - ``tmq_decision_resolve``
+     - Ack step, views of the bid and ask, actions and decisions, scanner step, kill
+       withdrawal, side and quote writes, requests, replay sets, outcome and events
+   * - ``tmq_decision_output``
+     - Direct queue (4), release queue (16), budget terms, kill withdrawal, output register,
+       sent marks
+   * - ``tmq_decision_scanner``
+     - Owed-cancel scanner: chunk walk, pick, candidate, sweep count
+   * - ``tmq_decision_tokens``
+     - Token RAM, refill bounds, take options, write-back, idle marks, global bucket, cycle
+       counters
+   * - ``tmq_decision_replay``
+     - Replay bits, replay scanner and pick handshake, starvation epoch and starved marks
 
 Storage
 ~~~~~~~
 
-=====================  ===================  ===========================  =========================
-Storage                Size                 Writer                       Readers
-=====================  ===================  ===========================  =========================
-Live quote, per side   2 x 1,024 x 64       ack step                     stage 19
-Live quote, scanner    2 x 1,024 x 64       ack step (same writes)       scanner
-Bucket RAM             1,024 x 48           resolution, one cycle late   stage 19
-Slots                  64 x 297 flops       resolution, output stage     stages 19, 20, resolution
-Flags                  3 x 2,048 flops      resolution                   resolution, scanner
-=====================  ===================  ===========================  =========================
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 28 28
 
-The RAM wrapper has no write mask, so the live quote is kept in one RAM per side, and the scanner has
-a copy of both because the pipeline reads the first pair in every cycle. The bucket RAM is written
-one cycle after the resolution to keep the late take count off the macro pins, and the stage 20
-lookup forwards the last two writes.
+   * - Storage
+     - Size
+     - Writer
+     - Readers
+   * - Per-side control
+     - 2,048 x 10 flops
+     - resolution (five whole-side writes in step order), limit pull, fill refresh, port
+       handshake
+     - five read ports (bid, ask, ack, scanner candidate, withdrawal), scanner chunk,
+       reductions
+   * - Quote data, pipeline
+     - 4 RAMs, 1,024 x 64
+     - resolution, one cycle late
+     - stage 19
+   * - Quote data, ack path and scanner
+     - 8 RAMs, 1,024 x 64
+     - the same writes
+     - ack path (cycle a+1), scanner pick
+   * - Token RAM
+     - 1,024 x 48
+     - write-back register, one cycle after the resolution
+     - stage 2
+   * - Idle marks
+     - 2 x 1,024 flops
+     - resolution, idle tick
+     - stage 20
+   * - Global bucket
+     - 24-bit level
+     - every cycle
+     - resolution
+   * - Replay bits
+     - 1,024 flops, with the sets of the last cycle and a copy of bank select (1,024 each)
+     - fill, commit, decision, ack path, withdrawal, ingress stale report, entry (clear)
+     - replay scanner
+   * - Starvation
+     - armed and starved marks, 2 x 1,024 flops
+     - epoch tick, entry (clear)
+     - scanner chunk, ack path, scanner candidate
+   * - Request queues
+     - direct 4 x 129, release 16 x 133 flops
+     - resolution (direct, release), ack path and scanner (release)
+     - output stage
+
+The ten control bits of a side are: in flight, sent (the request's beat has handshaked), cancel
+(the request in flight is a cancel), live, pointer, refresh, owed, forced, cancel after ack and
+requote after ack. The quote data is kept in one RAM per side and entry, because the RAM wrapper
+has no write mask, and the RAMs are copied for the ack path and the scanner so that each has a
+read port of its own in every cycle. The live quote of a side is entry ``pointer``, and the
+request in flight is the other entry. The resolution writes the desired quote of every side that
+is not in flight into the entry that is not live, whatever it decides, so a new or replace
+issued in that cycle finds its data there. An accepted new or replace flips the pointer, and the
+ack path never writes quote data.
 
 Stages
 ~~~~~~
 
-Delays are from the unit synthesized alone for the ASAP7 slow corner with the period left free
-(-tradeoff 3). The first column is static timing of that netlist without wires, the second the
-synthesis estimate with wires. Two such builds of nearly the same text found 1,478 ps and 1,625 ps
-for the whole unit.
+The timing figures come from the unit synthesized alone at the slow corner against 575 MHz
+(``make synth TOP=tmq_decision THREADS=4 BUILD=build/synth_decision``). Each is the latest
+register-to-register path into the registers of the stage, timed on that run's netlist before
+repair (ideal clock, wires by fan-out), with its arrival and its slack against the 1,739 ps
+clock. Paths that start at the unit's own input ports are left out, because the constraints give
+those ports a fixed budget, while in the engine they start at registers of the other units.
 
-=========  ==================================================  ===========  ===================
-Stage      Work                                                Logic (ps)   Layout estimate
-=========  ==================================================  ===========  ===================
-19         RAM reads, slice read, 64-slot compare per side,    440          under 700
-           instrument compares with what resolves meanwhile
-20         match correction, indexed read of the slot,         1,420        up to 1,625
-           four compares per side (live, request, pending,
-           previous update), bucket candidates, fill window
-21         ack check and effects, views, actions, bid and      1,425        up to 1,600
-           ask with the ask computed for each bid outcome,
-           scanner gate, slot, flag and queue writes
-22         output choice and output register                   1,250        under 1,500
-scanner    chunk copy, lowest owed side, RAM read, attempt     1,230        under 1,500
-=========  ==================================================  ===========  ===================
+.. list-table::
+   :header-rows: 1
+   :widths: 9 45 32 14
 
-These measures keep the resolution short:
+   * - Stage
+     - Work
+     - Latest path before repair
+     - Slack (ps)
+   * - 2
+     - Token RAM read and decision slice read, at the instrument of the stage 1 context. The
+       write-back of the token RAM landing in the same cycle is kept aside.
+     - no register-to-register logic
+     -
+   * - 3 to 19
+     - The bucket travels with the update, replaced by every write-back of its instrument.
+     - 1,029 ps, write-back register into the carried bucket
+     - +673
+   * - 17 to 19
+     - Refill bounds: the deficits (D - j) * s of the first and second token (17), the limits
+       t + (D - j) * s (18), and each limit less 0, 1 and 2 steps of the update one cycle ahead
+       (19).
+     - 1,249 ps, step of the update ahead into the bounds
+     - +448
+   * - 19
+     - Quote data read, both entries of both sides, at the instrument of ``cons_t``. The
+       threshold of the decision slice reaches stage 20 through a delay line.
+     - no register-to-register logic
+     -
+   * - 20
+     - Forwarding of the two quote writes that the read missed. Move compares of each desired
+       quote with both entries and with the desired quote of the update one cycle ahead. Fill
+       window. Read of the bid and ask state. Ack and fill compares against the instrument,
+       starved marks of the ack and the scanner candidate. Token options for the update's own
+       bucket and for each take count of the update one cycle ahead.
+     - 1,282 ps, kill register through the resolution's write into the bid and ask read
+       port. Move compare 1,213 ps (+488), token options 1,191 ps (+511)
+     - +442
+   * - 21
+     - Resolution: ack step, views of both sides, bid then ask, scanner step, kill withdrawal.
+       Side writes, quote write, queue pushes, token take and write-back, replay sets, events.
+     - 1,275 ps, scanner candidate into the side flops. Direct queue 1,123 ps (+578), token
+       write-back 1,196 ps (+504)
+     - +426
+   * - 22
+     - Output register loaded from the release or the direct head, kill withdrawal at the
+       direct head. Quote data written into the RAMs from the write register.
+     - 970 ps, direct head into the output register. The RAM write address, one gate driving
+       96 macro pins, arrives at 3,499 ps (-1,810)
+     - +757
+   * - ack path
+     - Cycle a+1: slot check, read of the ack's side state and of its quote data.
+     - 1,816 ps, ack register through the side read port
+     - -115
+   * - scanner
+     - Owed-cancel scanner: chunk walk and pick, then the candidate's side state and quote data
+       in the next cycle.
+     - 1,840 ps, picked side index through the side read port. Walk 1,257 ps (+441)
+     - -141
+   * - replay
+     - Replay scanner: pointer, chunk select, lowest set bit, offer. Replay bits and marks.
+     - 1,328 ps, mask of the pick that the ingress holds into the pointer. Replay bits
+       1,060 ps (+642)
+     - +371
+   * - tokens
+     - Global bucket refill, cap and take.
+     - 1,177 ps, level through refill, cap and take back into the level
+     - +523
 
-- The ack check compares instrument and side one cycle early and only tests busy and sent in cycle
-  21. The bank select is also read one cycle early.
-- An allocation is written into its free slot in every cycle, and only the busy bit waits for the
-  decision. The bid takes the lowest free slot, the ask the highest, the scanner the second lowest.
-- The ask is decided for each of the four ways the bid can use slots, tokens and beats, then
-  selected.
-- The budget terms come from registers (queue count, age of the head, guard).
-- The kill conversion works on the slots as the ack and fill steps leave them, in parallel with the
-  decision, which is idle under the kill.
-- Drops are counted one cycle late from registered vectors, and events are registered.
+The whole unit has 260,707 cells (33,914 registers) and 65,043 um2, of which 28,620 um2 are the
+104 ``fakeregfile_128x64`` of the quote data and token RAMs. The layout estimate of the same run
+gives a period of 1,220 ps, with the latest path in the stage 20 move compare (``threshold_q`` to
+``s20_q``). Before repair the worst slack is -141 ps and the total -1.37 ns, all of it on the
+ack path's and the scanner's reads of the side state, where one gate drives 41 to 44 pins of the
+2,048-to-1 read decode. Like the RAM write address in stage 22 and the offer register of the
+replay scanner in the full design (see `Synthesis`_), these are nets of high fan-out that the
+layout estimate meets.
 
-At the fixed 1,739 ps clock the default synthesis run of the unit alone reports the clock missed by
-320 ps. It then builds the stage 20 compares and the bucket candidates as slow chains, while the runs
-with a free period build them as fast compares. The stage 20 compares and the bucket candidates are
-the paths to watch in the full build.
-
-Proof
-~~~~~
-
-The SymbiYosys harness of the decision unit (``formal/decision``) instantiates ``tmq_decision``
-at a reduced size through ``CFG``: 2 instruments and 4 slots for ``prove`` and ``cover``, 4
-instruments and 8 slots for ``prove_wide``, with a slot reserve of 1 in both. After reset the
-harness runs an initialization sweep of 2 x ``CFG.instruments`` cycles. From then on every input
-is free in every cycle, subject only to the following assumptions:
-
-* reset is applied in the first cycle only,
-* during the sweep no update, fill or ack arrives, and the kill, generation and bank selects keep
-  their reset values,
-* updates and fills name a configured instrument, and desired prices, sizes and the threshold
-  are below 16,
-* an ack beat that is not accepted holds valid and its data until the handshake,
-* the generation steps by at most 1 per cycle, and the bank selects change only in a cycle in
-  which it steps,
-* the configuration slice arrives one cycle after the read, with any value.
-
-Every other field of an update (valid, stale, mode off, fair, enables, generation, sequence,
-bank) is free. Acks carry any slot (including slots beyond the table), instrument, side and
-status. The kill input, ``req_ready_i`` and the global bucket settings are free after the sweep.
-
-Yosys reads the unit in a first pass with ``--ignore-assertions``, because read_slang refuses the
-implications of the unit's own concurrent assertions. The wrapper read in that pass brings the slot
-table, the send queues, the flags and the resolution's actions out to ports. The harness reads
-them in a second pass and states each property as immediate assertions over registered history.
-The unit's concurrent assertions are therefore not part of the proof. They run in simulation only.
+Stage 20 computes the move test (size differs, or price differs by at least the threshold) as
+two three-operand differences, desired minus reference minus threshold and the reverse, so each
+direction is one carry chain. It does so against every quote the resolution can compare with:
 
 .. list-table::
    :header-rows: 1
    :widths: 35 65
 
+   * - Write of the quote data
+     - How the update resolving in *t* sees it
+   * - Resolution *t* - 4 or earlier
+     - In the RAM read at stage 19 (cycle *t* - 2)
+   * - Resolution *t* - 3
+     - Forwarded in stage 20 from the write register of the cycle before (``older_q``), because
+       its RAM write lands in the cycle of the read
+   * - Resolution *t* - 2
+     - Forwarded in stage 20 from the write register (``write_q``)
+   * - Resolution *t* - 1
+     - Compared in stage 20 with the desired quote of that update (``moved_previous``), and
+       its written quote registered in the resolution (``previous_quote_q``)
+
+At the resolution each side knows its pointer only after the ack step, so stage 21 takes the
+compare of entry ``pointer`` for the live quote and of the other entry for the request in
+flight. Where the previous resolution wrote that entry, it takes the compare against the
+previous update instead. The ack's pointer flip therefore costs a 2-to-1 select, not a compare.
+
+The side state follows the same rule. Each read port reads the state flops a cycle ahead and
+applies the writes of that cycle, so the state it delivers at the resolution includes every
+step before it. Only the writes of the current cycle pass the final merge, which keeps the late
+write values off the 2,048-to-1 mux. The resolution then applies the ack, the limit pull and the
+fill's refresh to the bid and ask views with index compares made a cycle early (``ack_hit_q``,
+``fill_hit_q``).
+
+The tokens are handled the same way. The option for every take count (0, 1 or 2) of the
+resolution one cycle ahead is evaluated in stage 20, and stage 21 selects it by that
+resolution's registered take count when both are of the same instrument. The write-back is
+``max(F, t) + taken * s``, with both sums formed from registers, so the take count of the
+resolution only selects among them. The written value is also the base of a resolution of the
+same instrument in the next cycle, which needs no compare.
+
+Resolution
+~~~~~~~~~~
+
+The resolution writes the state of up to five sides in one cycle, each as a whole side: the
+ack's side, the bid, the ask, the scanner's candidate and a withdrawn side, in that order. A
+later write of the same side replaces an earlier one. The ack, decision and scanner writes
+already contain the limit pull of their side, and the pull of a side that no step wrote is
+applied on its own. A withdrawal needs none, because it leaves a live side owed and forced,
+which is all the pull would add. The fill's
+refresh mark and the port's sent mark are applied last, which makes a fill's set win over a
+decision's clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Step
+     - What the resolution computes
+   * - Ack
+     - Valid when the early index check passed (slot equals {instrument, side}), the side is
+       in flight and the beat of its request handshaked no later than the ack. Live, the
+       pointer, refresh and owed as the specification's table gives. A cancel into the release
+       queue when the side is live and has cancel after ack, or the kill is in effect, or the
+       instrument is marked starved, and owed when the queue is full. Replay set on every reject
+       and on requote after ack outside the kill.
+   * - Fill
+     - Refresh of its side and the replay bit of its instrument, from the fill event of cycle
+       *f* + 1, registered once.
+   * - Limit pull
+     - On the side ``pull_evt_i`` names: forced cancel after ack when in flight, forced owed
+       when live and not in flight.
+   * - Decision
+     - The bid, then the ask with the bid's beat and token counted. A side not in flight acts
+       against the live quote and is issued, throttled or owed by tokens and budget. A side in
+       flight acts against its request and only sets the after-ack flags. A forced owed side
+       counts as disabled. Nothing is written under the kill or for a stale update.
+   * - Scanner
+     - The candidate, as the pull leaves it, is issued a cancel when it is live, not in flight,
+       and owed or swept, its instrument is not the one being decided, and the release queue
+       held fewer than two entries counting the ack's cancel.
+   * - Withdrawal
+     - A quote withdrawn at the direct head in the cycle before leaves flight, with its
+       after-ack flags cleared and, when live, a forced owed cancel. Replay bit set.
+
+The budget of the direct requests is ``Q + k + S + G <= 2``, with Q, S and G from registers of
+the output stage (queue count, a single entry queued in the cycle before, and the release head
+aged 16 cycles), so the ask's budget adds only the bid's issue bit.
+
+Replay bits and the replay scanner
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tmq_decision_replay`` keeps one replay bit per instrument. The sets of a cycle come from the fill
+event of *f* + 1 registered once, the decision, the ack path and the withdrawal of the resolution,
+from the ingress's stale report, and from a compare of bank select with its copy of the cycle
+before, which sees a commit's flip at the end of *c* + 1. An entry is reported by the ingress in
+the cycle after its entry cycle, so it clears the bit unless a set of the entry cycle, which the
+module keeps for one cycle, won over it.
+
+The replay scanner keeps a pointer over the 1,024 bits, divided into 16 chunks of 64. In each cycle
+in which its offer is free or taken, it looks at the chunk of the pointer, takes the lowest set bit
+at or above the pointer and offers that instrument to the ingress. When the chunk holds none, the
+pointer moves to the start of the next chunk with a set bit (the current chunk last), found from a
+16-bit vector of non-empty chunks. The instrument on offer and the one that the ingress still holds
+are masked out, so one instrument is never in the replay path twice. An offer stays on the pick
+port until the ingress takes it.
+
+Starvation is counted in epochs of ``CFG.replay_epoch`` (256) cycles, from an 8-bit counter that
+starts at the end of the initialization sweep and ticks when it is zero. At a tick every bit that
+is set is armed, and every instrument that was armed at the tick before and had no entry since is
+marked starved. An entry clears the armed and starved marks of its instrument, and the marks
+given out already mask the entry reported in the current cycle. The marks feed three places:
+the scanner's chunk (live sides not in flight count as owed), the ack path and the scanner
+candidate. The last two read the mark a cycle ahead, to keep the 1,024-to-1 select off the
+resolution, and remove it at the resolution when the entry reported in that cycle is of the same
+instrument. A mark that a tick sets in the cycle of that read therefore reaches them one cycle
+late, and the scanner cancels such a side on a later visit.
+
+Owed-cancel scanner
+~~~~~~~~~~~~~~~~~~~
+
+``tmq_decision_scanner`` walks the 32 chunks of 64 sides in order. At the start of a visit it
+takes the chunk's owed sides from ``tmq_decision_sides``: live, not in flight, and owed, or under
+the kill, or of a starved instrument. It picks the lowest one in every cycle of the visit and
+drops it from its copy of the chunk, and the next visit starts when the copy is empty (one cycle
+for an empty chunk). A side picked in cycle *c* is registered, reads its live quote from the
+scanner's copy of the RAMs and its state through a read port in *c* + 1, and is tried at the
+resolution in *c* + 2. A side that is not issued waits for the next visit of its chunk.
+
+The scanner also counts sweeps for the kill. After the kill takes effect, the first start of
+chunk 0 begins a sweep and the next one ends it.
+
+Kill
+~~~~
+
+The kill acts lazily, because no path can rewrite 2,048 sides in one cycle. The KILL register
+bit is registered once in the unit, so the kill is in effect from *k* + 2 for a write in *k*, and
+it stays in effect while the drain runs. While it is in effect:
+
+* every decision is killed and writes no side and issues nothing,
+* the scanner's chunk counts every live side that is not in flight as owed, and its cancels are
+  forced,
+* the ack path cancels a side that is live after its ack (forced) and sets no replay bit for
+  requote after ack,
+* the output stage withdraws a new or replace at the head of the direct queue instead of loading
+  it, and the resolution of the next cycle takes the side out of flight.
+
+Because the output register can no longer load a new or replace from the end of *k* + 2, no new
+or replace beat becomes valid from *k* + 3 on. A beat already valid completes, and its ack
+cancels the side.
+
+The drain ends when KILL has been seen at 0, the scanner has finished a sweep that began after
+the kill took effect, no side is live, in flight, owed or waiting for a cancel after ack, and the
+queues and the output register are empty. The busy test is an OR over 2,048 sides, which is
+reduced through two registers (32 chunks, then one bit), so it looks at the state two cycles
+back. Nothing can become busy again while the kill is in effect and every side is idle, so the
+delay only lengthens the drain.
+
+Keeping the resolution short
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The move compares are finished in stage 20 for both entries and the previous update, and the
+  ack's pointer only selects among them.
+- The side state reaches the resolution through registered read ports that already hold the
+  writes of the cycle before. The ack's slot check, the ack and fill hits on the update's
+  instrument and the starved marks of the ack and candidate are all read a cycle early.
+- The token options are evaluated in stage 20 for every take count of the resolution before, and
+  the refill bounds in stages 17 to 19. The token write-back adds from registers.
+- The budget terms are registers of the output stage.
+- The quote data and token writes reach their RAMs one cycle late through a register, and the
+  readers forward them, so the resolution drives no RAM pin.
+- The outcome events are registered before they leave the unit.
+
+Proof
+~~~~~
+
+The SymbiYosys harness of the decision unit (``formal/decision``) instantiates ``tmq_decision``
+through ``CFG`` at 2 instruments (4 sides) for ``prove`` and ``cover``, and at 4 instruments
+(8 sides) for ``prove_wide``, with ``time_bits`` 8, ``replay_epoch`` 4, and prices, sizes and the
+threshold below 16. After reset the harness runs an initialization sweep of 2 x
+``CFG.instruments`` cycles. From then on every input is free in every cycle: acks with any slot
+and status, bad ones included, fills, limit pulls, entries, replay drops, the kill, the bank
+selects, the generation, the replay pick's ready and ``req_ready_i``. The only assumptions are:
+
+* reset is applied in the first cycle only, and nothing arrives during the sweep,
+* every event names a configured instrument,
+* an ack beat that is not accepted holds valid and its data until the handshake,
+* ``token_depth << token_shift`` stays below 2^(``time_bits`` - 2), as a reduced build of the
+  token module requires.
+
+Token availability is cut to a free input, because the buckets can only hold a request back and
+have their own testbench. The stage 1 and stage 18 inputs of an update are not tied together,
+which admits every real pairing and more. An ack is valid exactly as the interface specification
+defines it, from the port history.
+
+Yosys reads the unit in two passes. The first ignores the unit's own concurrent assertions,
+which read_slang refuses, and the harness read in the second states each property as one
+expression over registered history.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
    * - Property
      - Statement
-   * - One side per slot
-     - No two busy slots that are not voided hold the same instrument and side.
-   * - Slot count
-     - The busy slots plus the free count equal ``CFG.slots``.
-   * - Good ack
-     - An ack handshaked in cycle a whose slot is busy and sent with the ack's instrument and
-       side in cycle a+2 leaves that slot free in a+3, or queued with its released request and
-       the same instrument and side.
-   * - Foreign ack
-     - An ack that finds its slot sent for another instrument or side in a+2 leaves the slot
-       busy and sent, with the same instrument and side.
-   * - Request stream
-     - ``req_valid_o`` that is not accepted stays high with ``req_o`` unchanged in the next cycle.
-   * - Kill
-     - With ``kill_i`` high in cycles t-3 to t, a beat that becomes valid in t is a cancel. For
-       a KILL write in cycle k, ``kill_i`` rises in k+1, so this is the bound of k+4.
+   * - One request per side
+     - No request is issued on a side still in flight after this cycle's ack, and never two for
+       one side in one cycle.
+   * - Own flight
+     - A flight starts only by an issue and ends only by its own valid ack or a kill withdrawal.
+       The kind of a request in flight never changes.
+   * - Requote after ack
+     - An ack that finds requote after ack sets the instrument's replay bit, outside the kill.
    * - Cancel kept
-     - A cancel decided at a resolution leaves its side owed, or a busy slot of that side holding
-       a cancel request or a pending cancel, in the next cycle.
+     - A decided cancel is issued, made owed or set as cancel after ack. An owed cancel on a
+       live side is cleared only by its issue, by the side leaving live, or by a decision when
+       it is not forced. Cancel after ack is cleared only at the end of its flight or by a
+       decision when it is not forced. A flight that ends live under cancel after ack, the kill
+       or a withdrawal leaves the cancel issued or owed. Owed is set only on a live side that
+       is not in flight.
+   * - Kill drained
+     - Once STATUS kill draining falls, no side is live or in flight.
+   * - Request stream
+     - ``req_valid_o`` that is not accepted stays high with ``req_o`` unchanged.
+   * - Kill bound
+     - No new or replace beat becomes valid from k+4 of a KILL write.
+   * - Slot
+     - Every beat's slot names its own side.
 
-The induction needs further invariants, which are proved together with the properties above.
-Every queued or voided slot is in exactly one entry of the direct or the release queue, and no
-other slot is in either. A slot is on the port exactly when the output register is valid for
-it. A busy slot names a configured instrument and carries the live flag of its side. The scanner
-position stays within the flags. During the sweep the table, queues, port and flags are empty.
+Further invariants are proved together with these: the sent flag matches the beats seen, every
+request in flight that has not been sent waits exactly once in a queue or the output register
+with its kind, the scanner stays within range, and every side is clear during the sweep.
 
-The ``cover`` task shows that the properties are not vacuous: it reaches a full table, an ack
-that frees its slot, an ack that releases a pending request, a foreign ack, a replace beat, a
-cancel that ends as owed, and a new cancel beat after four cycles of ``kill_i``.
+Each property also stands as a concurrent assertion in the RTL (``tmq_decision_sides``,
+``tmq_decision_resolve``, ``tmq_decision_output`` and ``tmq_decision``), so every top-level test
+checks it in the simulator. ``random_kill``, ``random_harsh``, ``random_hot`` and the kill tests
+exercise all of them.
 
 .. list-table::
    :header-rows: 1
@@ -795,55 +1185,45 @@ cancel that ends as owed, and a new cancel beat after four cycles of ``kill_i``.
      - Result
      - Run time
    * - ``prove``
-     - 2 instruments, 4 slots
+     - 2 instruments
      - Passed (k-induction, depth 6)
-     - 30 s
+     - 45 to 85 s
    * - ``prove_wide``
-     - 4 instruments, 8 slots
-     - Passed (k-induction, depth 8)
-     - 3 min
+     - 4 instruments
+     - Passed (k-induction, depth 6)
+     - 4 min 44 s, not run by ``make formal``
    * - ``cover``
-     - 2 instruments, 4 slots
-     - All seven covers reached by step 12 (depth 20)
-     - 45 s
+     - 2 instruments
+     - All five covers reached by step 12 (depth 13)
+     - 77 to 165 s
 
-At 8 instruments and 16 slots the base case passed to depth 8, but that depth ends inside the
-16-cycle sweep, so it shows nothing. The induction step of depth 8 had not finished after 17
-minutes (bitwuzla) and 3 minutes (yices), so this size is undecided and has no task.
-
-``make formal`` runs the ``prove`` and ``cover`` tasks. To run ``prove_wide`` as well, you add
-it to ``FORMAL_TASKS``.
+The run times were measured on a machine under heavy load. The 8-instrument size was not run.
 
 To check that the properties can fail, the ``prove`` task was run as a bounded check of depth 14
-against copies of the RTL with one fault each. Every fault below produced a counterexample.
+against copies of the RTL with one fault each.
 
 .. list-table::
    :header-rows: 1
 
    * - Fault
      - Failed property
-   * - An ack that frees its slot leaves the busy bit set
-     - Slot count, good ack (step 11)
-   * - Decisions go on under the kill
-     - Cancel kept (step 9)
-   * - A throttled cancel is not owed
-     - Cancel kept (step 11)
-   * - The output register loads while it waits for ready
-     - Request stream (step 10)
-   * - Stage 19 counts only queued slots as in flight
-     - One side per slot (step 12)
-   * - The early ack check ignores the instrument
-     - Foreign ack (step 11)
-   * - The output register loads quotes under the kill
-     - One side per slot (step 11)
-   * - The same, and the kill converts no slot
-     - Kill (step 10)
+   * - Requote after ack does not set the replay bit
+     - Requote after ack
+   * - A cancel without budget is not made owed
+     - Cancel kept
+   * - The ack check ignores the slot
+     - One request per side
+   * - The kill drains without waiting for sides in flight
+     - Kill drained
+   * - The resolution's scanner step ignores whether the side is in flight
+     - No counterexample within 14 steps, because the side state filters the scanner's
+       candidates. The full proof does not close with this fault.
 
 Configuration and commit
 ------------------------
 
 The configuration unit (``tmq_config``) holds the registers behind the AXI4-Lite
-port, the staging window, the derivation engine, the four configuration slice
+port, the staging window, the derivation engine, the five configuration slice
 stores and the commit state. It is split into a register and command top
 level and six submodules.
 
@@ -1060,6 +1440,9 @@ stage write.
    * - dec_slice_t
      - 45
      - 2 fakeram7_2048x39
+   * - fill_slice_t
+     - 32
+     - 1 fakeram7_2048x39
 
 The initialization sweep writes zero into both copies of every slice at
 ``init_index_i``. The store registers the sweep control, so the last entry is
@@ -1071,8 +1454,9 @@ Synthesis
 
 ``make synth`` synthesizes the full-size design for the ASAP7 slow corner (RVT, SS) at 575 MHz
 with the RAM macros, from ``syn/tmq.sdc``. It builds for speed against the clock, because the
-default balanced build makes the wide compares of the decision unit into ripple chains and then
-misses the clock by 679 ps. The figures below come from that run.
+default balanced build makes the wide compares of the decision unit into ripple chains. The
+figures below come from that run and are estimates of synthesis. Layout runs unit by unit with
+``make pnr``, as the document Synthesis and layout describes, and its results are given there.
 
 .. list-table::
    :header-rows: 1
@@ -1081,21 +1465,24 @@ misses the clock by 679 ps. The figures below come from that run.
    * - Figure
      - Value
    * - Cells (registers)
-     - 302,327 (49,248)
+     - 373,423 (55,996)
    * - Area, macros included
-     - 189,507 um2
+     - 237,932 um2, of which 184,789 um2 are the 40 ``fakeram7_2048x39`` and 184
+       ``fakeregfile_128x64``
    * - Period by the layout estimate of synthesis (wires, clock tree, port buffers)
-     - 1,530 ps against 1,739 ps
+     - 1,381 ps against 1,739 ps
    * - Worst slack before repair (ideal clock, fan-out wires)
-     - -103 ps, total -12.7 ns
+     - -2,099 ps, total -594.5 ns
    * - Latest path by the estimate
-     - token bucket option select in the decision unit (stage 20 to 21)
+     - ``threshold_q`` to ``s20_q`` in the decision unit (the stage 20 move compare)
 
-The figures before repair are pessimistic on nets with a large fan-out. The worst path into each
-unit before repair is listed below. Both negative figures run through nets of high fan-out (the
-ack step into the 64-slot table, with nets of 67 and 97 pins, and the position write data into 16
-register-file tiles), which the estimate meets once repair buffers are placed. Layout has not been
-run, so every timing figure here is an estimate of synthesis.
+The figures before repair are pessimistic on nets with a large fan-out, because no buffer has
+been placed on them yet. The worst path into each unit before repair is listed below. Both
+negative figures start at one register, the replay scanner's offer register in the decision
+unit. Its output drives the one-hot mask of the 1,024 replay bits, the book store address and
+the prefetch compare in the ingress, and before repair it is a single inverter driving 61 pins
+and 310 fF with a slew of 4.4 ns. The layout estimate, which sizes such nets as repair will,
+meets the clock with the latest path elsewhere.
 
 .. list-table::
    :header-rows: 1
@@ -1105,23 +1492,23 @@ run, so every timing figure here is an estimate of synthesis.
      - Worst end point
      - Slack before repair
    * - ingress
-     - ``diff_older_s2``
-     - +469 ps
+     - ``u_replay.pick_hit_q``, from the decision unit's offer register
+     - -1,288 ps
    * - reciprocal
      - ``correction_s6``
-     - +290 ps
+     - +381 ps
    * - fair value
-     - ``product_high_s8``
-     - +103 ps
+     - ``product_low_s8``
+     - +335 ps
    * - inventory
-     - position RAM A write data
-     - -47 ps
+     - ``s8_q``
+     - +248 ps
    * - constraint
      - ``s14_q``
-     - +240 ps
+     - +272 ps
    * - decision
-     - slot table, from the ack step
-     - -103 ps
+     - ``u_replay.pointer_q``, from the offer register
+     - -2,099 ps
    * - configuration
      - fair-value slice read register
-     - +147 ps
+     - +143 ps
