@@ -5,8 +5,6 @@ package tmq_pkg;
   // Engine sizes
   typedef struct packed {
     int unsigned instruments;
-    int unsigned slots;
-    int unsigned slot_reserve;
     int unsigned fill_window;
     int unsigned price_bits;
     int unsigned time_bits;
@@ -15,8 +13,6 @@ package tmq_pkg;
 
   localparam cfg_t CFG_DEFAULT = '{
     instruments:  1024,
-    slots:        64,
-    slot_reserve: 4,
     fill_window:  20,
     price_bits:   32,
     time_bits:    48,

@@ -15,8 +15,6 @@ module tmq_decision_replay_tb;
 
   localparam cfg_t CFG_TWO_CHUNKS = '{
       instruments: 128,
-      slots: 64,
-      slot_reserve: 4,
       fill_window: 20,
       price_bits: 32,
       time_bits: 48,
@@ -25,8 +23,6 @@ module tmq_decision_replay_tb;
 
   localparam cfg_t CFG_SMALL = '{
       instruments: 32,
-      slots: 64,
-      slot_reserve: 4,
       fill_window: 20,
       price_bits: 32,
       time_bits: 48,

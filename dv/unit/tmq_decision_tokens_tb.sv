@@ -13,8 +13,6 @@ module tmq_decision_tokens_tb;
   // Reduced build: 16 instruments and a 16-bit cycle count that wraps every 65,536 cycles
   localparam cfg_t CFG_REDUCED = '{
       instruments: 16,
-      slots: 64,
-      slot_reserve: 4,
       fill_window: 20,
       price_bits: 32,
       time_bits: 16,

@@ -13,8 +13,6 @@ module tmq_constraint_formal
 
   localparam cfg_t FORMAL_CFG = '{
       instruments: 4,
-      slots: 4,
-      slot_reserve: 1,
       fill_window: 4,
       price_bits: PB,
       time_bits: 48,
