@@ -110,3 +110,23 @@ the configuration struct, and the other five at full size.
 | Reciprocal error over all 65,536 operands | within 2^-16 | all within, worst exactly 2^-16 at the operand 1.0 (`tmq_recip_tb`) | `make test` |
 | Clock at the slow corner, full design | 575 MHz (1,739 ps) | 1,381 ps by the layout estimate of synthesis | `make synth` |
 | Cells and area, full design | | 373,423 cells (55,996 registers), 237,932 um2 with the RAM macros | `make synth` |
+| Line and branch coverage of the RTL | 90% | lines 100.0%, branches 99.8%, every exclusion with its reason in `lint/verilator.vlt`; the five corner cases of the requirements each hit | `make coverage` |
+| Mutants caught | 30 of 30, at most two waived | 30 rows over all seven units, 15 control and 15 data: 25 killed, 3 proved equivalent, 2 waived with reasons (`dv/mutants/table.csv`) | `make mutants` |
+| Formal proofs | constraint unit and in-flight tracking | constraint unit (grid, post-only, ordering, collar, range) at 4-bit prices by k-induction of depth 10; per-side in-flight tracking (one request per side, own flight, requote after ack, no cancel dropped, no side live after the kill drains, request stream, kill bound) at 2 instruments by k-induction of depth 6 | `make formal` |
+| Layout per unit, both corners | routed, no DRC violation, no negative slack, equivalent | met by the reciprocal, fair value and constraint units; see the known issues for the others | `make pnr` |
+
+## Known issues
+
+| Issue | Reason |
+|---|---|
+| The layouts of the inventory and ingress units end with router DRC violations (spacing and shorts on M4 against the supply wires at the register-file macros), best 783 for inventory and 5,075 for ingress, so no corner timing is reported for them. | The macro placement and power grid around the register files need floorplan work. Two attempts were made on the ingress unit. |
+| The layouts of the decision and configuration units have not been completed. | See `syn/README.rst` for what was run. |
+| The gate-level run (`make gl`) passed `smoke` from unknown values on a netlist of the design before the per-side rework and has not been run on the present RTL. | Synthesis of the full design takes about 11 minutes on 4 threads and was not repeated after the last RTL change. |
+| Equivalence of the routed units was shown with registers not paired one to one. | The checker's replace mode was the one that finished. |
+| With a book beat in every cycle, an instrument that needs a replay cannot get one, so its quotes are cancelled within 1,024 cycles (6,534 such cancels in `inflight_sustained_uniform`). | This is the specified behaviour: an instrument loses its quotes rather than quote on an old record, position or mode. |
+| An instrument never seen since reset keeps a set replay bit until its first update, and every sweep of the replay scanner offers it once, which the ingress discards. | It costs a few cycles of replay bandwidth per such instrument and sweep. |
+| The idle rule of the instrument buckets (full after 2^(time_bits-2) cycles) is shown by the token unit testbench at a 16-bit time only. | The 48-bit period is too long to simulate. |
+| Two coverage exclusions (`act()` in the decision resolution and `raw_clamp()` in inventory) work around the simulator's branch count of an if-else chain whose arms each return. The exclusions name line numbers. | Rewriting both functions with one return would let the branches count, and the line numbers must follow any edit above them. |
+| ERROR instrument cannot be raised at the full size. | Commands decode the instrument from 10 bits, which cannot name an instrument of 1,024 or more. |
+| The proofs hold at reduced sizes only (4-bit prices for the constraint unit, 2 and 4 instruments for the decision unit). | k-induction at larger sizes was not run within the time of a CI run. `FORMAL_TASKS="prove prove_wide cover"` adds the 4-instrument proof, which takes about 5 minutes. |
+| A bounded check of depth 14 did not find the fault of a scanner step that ignores whether its side is in flight. | The side state filters the scanner's candidates, so the fault shows only in the full proof, which does not close with it. |
