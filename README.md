@@ -122,7 +122,7 @@ the configuration struct, and the other five at full size.
 | The layouts of the inventory and ingress units end with router DRC violations (spacing and shorts on M4 against the supply wires at the register-file macros), best 783 for inventory and 5,075 for ingress, so no corner timing is reported for them. | The macro placement and power grid around the register files need floorplan work. Two attempts were made on the ingress unit. |
 | The layouts of the decision and configuration units have not been completed. | See `syn/README.rst` for what was run. |
 | The gate-level run (`make gl`) passed `smoke` from unknown values on a netlist of the design before the per-side rework and has not been run on the present RTL. | Synthesis of the full design takes about 11 minutes on 4 threads and was not repeated after the last RTL change. |
-| Equivalence of the routed units was shown with registers not paired one to one. | The checker's replace mode was the one that finished. |
+| Equivalence of each routed unit was proved without pairing its registers one to one with the RTL, which is a weaker claim than a register-by-register match. | The equivalence job in `tools/` is set up that way; a paired run was not tried. |
 | With a book beat in every cycle, an instrument that needs a replay cannot get one, so its quotes are cancelled within 1,024 cycles (6,534 such cancels in `inflight_sustained_uniform`). | This is the specified behaviour: an instrument loses its quotes rather than quote on an old record, position or mode. |
 | An instrument never seen since reset keeps a set replay bit until its first update, and every sweep of the replay scanner offers it once, which the ingress discards. | It costs a few cycles of replay bandwidth per such instrument and sweep. |
 | The idle rule of the instrument buckets (full after 2^(time_bits-2) cycles) is shown by the token unit testbench at a 16-bit time only. | The 48-bit period is too long to simulate. |
