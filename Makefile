@@ -139,6 +139,8 @@ pnr-unit:
 	$(PYTHON) tools/hooks/run_record.py $(PNR_SYNTH_DIR)/run.json
 	cp $(PNR_SYNTH_DIR)/$(UNIT).v $(PNR_RESULTS)/1_2_yosys.v
 	cp $(SDC_FILE) $(PNR_RESULTS)/1_2_yosys.sdc
+	$(if $(TRIM_MACRO_RAILS),$(PYTHON) syn/trim_macro_rails.py $(PNR_FLOW_DIR)/macros \
+	  $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(name).lef))
 	@echo "pnr: $(UNIT) layout"
 	$(UNIT_LAYOUT_RUN) > $(PNR_DIR)/layout.log 2>&1
 	@echo "pnr: $(UNIT) equivalence"
