@@ -7,9 +7,9 @@ import sys
 from pathlib import Path
 
 # Keep every supply rail this far inside the macro's left and right edges. The platform's
-# register files end their 0.096 um M4 rails 0.024 um from the signal pins at the left
-# edge, while M4 wider than 0.025 um needs 0.072 um, so every routed pin in a rail's band
-# is a spacing fault.
+# register files leave M4 unobstructed within 0.1 um of each edge, and their 0.096 um rails
+# reach into that strip 0.024 um from the signal pins, where the router places its pin
+# access. Wide M4 needs 0.072 um of spacing.
 MARGIN = 0.144
 
 RECT = re.compile(r"^(\s*RECT\s+)(\S+)(\s+)(\S+)(\s+)(\S+)(\s+)(\S+)(\s*;.*)$")
