@@ -548,11 +548,13 @@ module tmq_tb;
   end
 
   // Entries reported by the ingress in the cycle after each entry. A report with no book
-  // handshake in the cycle before is a replay that entered then.
-  logic               book_taken_before = 1'b0;
-  logic [INSTR_W-1:0] book_instrument_before;
+  // handshake in the cycle before is a replay that entered then. A gate-level netlist has no
+  // such hierarchy, so the check is left out there.
   longint             last_entry_cycle = -1;
   longint             replay_count = 0;
+`ifndef TMQ_GATE_LEVEL
+  logic               book_taken_before = 1'b0;
+  logic [INSTR_W-1:0] book_instrument_before;
 
   always @(posedge clk) begin
     entry_evt_t entry;
@@ -577,6 +579,7 @@ module tmq_tb;
       book_instrument_before <= book_data.instrument;
     end
   end
+`endif
 
   // Watchdog
   always @(posedge clk) begin

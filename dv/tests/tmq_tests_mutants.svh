@@ -7,6 +7,7 @@ bit     drop_watch_handshake = 1'b0;
 int     drop_watch_book             [longint];
 int     drop_watch_entry            [longint];
 
+`ifndef TMQ_GATE_LEVEL
 always @(posedge clk) begin
   if (drop_watch) begin
     if (u_dut.u_ingress.entry_o.valid && !drop_watch_handshake) begin
@@ -19,6 +20,7 @@ always @(posedge clk) begin
     drop_watch_cycle++;
   end
 end
+`endif
 
 // Replays dropped exactly when an update of their instrument entered in the three cycles before
 task automatic test_replay_drop_rule();
