@@ -13,7 +13,7 @@ export TMQ_SIM_RANDOM_ARGS = --two-state=random:{seed} --two-state-module $(TOP)
 # from unknown values; only the packages of the RTL list are compiled beside the netlist
 CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
 RTL_PACKAGES = $(filter %_pkg.sv,$(shell grep -v '^//' $(RTL_F)))
-GL_RUN = $(SIM) --cache $(BUILD)/gl/sim-cache --timescale 1ns/1ps -nospecify --top $(TB_TOP) \
+GL_RUN = $(SIM) --cache $(BUILD)/gl/sim-cache --timescale 1ns/1ps -nospecify -D TMQ_GATE_LEVEL --top $(TB_TOP) \
   $(RTL_PACKAGES) $(GL_NETLIST) $(addprefix -v ,$(CELL_MODELS)) -f $(MACROS_F) -f $(TB_F) $(GL_CHECK) \
   --seed 1 +TEST=$(GL_TEST) +SEED=1
 
