@@ -1465,23 +1465,23 @@ figures below come from that run and are estimates of synthesis. Layout runs uni
    * - Figure
      - Value
    * - Cells (registers)
-     - 373,423 (55,996)
+     - 395,368 (55,996)
    * - Area, macros included
-     - 237,932 um2, of which 184,789 um2 are the 40 ``fakeram7_2048x39`` and 184
-       ``fakeregfile_128x64``
+     - 240,158 um2, most of it the 40 ``fakeram7_2048x39`` and 184 ``fakeregfile_128x64``
+       macros
    * - Period by the layout estimate of synthesis (wires, clock tree, port buffers)
-     - 1,381 ps against 1,739 ps
+     - 1,149 ps against 1,739 ps
    * - Worst slack before repair (ideal clock, fan-out wires)
-     - -2,099 ps, total -594.5 ns
+     - -971 ps, total -435.4 ns
    * - Latest path by the estimate
      - ``threshold_q`` to ``s20_q`` in the decision unit (the stage 20 move compare)
 
 The figures before repair are pessimistic on nets with a large fan-out, because no buffer has
 been placed on them yet. The worst path into each unit before repair is listed below. Both
-negative figures start at one register, the replay scanner's offer register in the decision
-unit. Its output drives the one-hot mask of the 1,024 replay bits, the book store address and
-the prefetch compare in the ingress, and before repair it is a single inverter driving 61 pins
-and 310 fF with a slew of 4.4 ns. The layout estimate, which sizes such nets as repair will,
+negative figures start at one register that drives many pins. The ingress's initialization flag
+selects the write address of the 64 book store macros, and the replay scanner's offer register in
+the decision unit drives the one-hot mask of the 1,024 replay bits, the book store address and
+the prefetch compare in the ingress. The layout estimate, which sizes such nets as repair will,
 meets the clock with the latest path elsewhere.
 
 .. list-table::
@@ -1492,23 +1492,23 @@ meets the clock with the latest path elsewhere.
      - Worst end point
      - Slack before repair
    * - ingress
-     - ``u_replay.pick_hit_q``, from the decision unit's offer register
-     - -1,288 ps
+     - book store write address, from the initialization flag
+     - -971 ps
    * - reciprocal
      - ``correction_s6``
-     - +381 ps
+     - +484 ps
    * - fair value
-     - ``product_low_s8``
-     - +335 ps
+     - ``clamp_s8``
+     - +499 ps
    * - inventory
-     - ``s8_q``
-     - +248 ps
+     - position RAM A write data
+     - +91 ps
    * - constraint
-     - ``s14_q``
-     - +272 ps
+     - ``s17_q``
+     - +438 ps
    * - decision
      - ``u_replay.pointer_q``, from the offer register
-     - -2,099 ps
+     - -866 ps
    * - configuration
      - fair-value slice read register
-     - +143 ps
+     - +41 ps

@@ -108,20 +108,21 @@ the configuration struct, and the other five at full size.
 | Fill on a quiet book to the requote's request beat, idle book stream | | 30 cycles (`replay_fill_quiet_book`) | `make test` |
 | Cancels of an instrument whose replay is held off by a full book stream | within 1,024 cycles of its replay bit | 296 to 513 cycles (`r2_starved_replay_cancels`) | `make test` |
 | Reciprocal error over all 65,536 operands | within 2^-16 | all within, worst exactly 2^-16 at the operand 1.0 (`tmq_recip_tb`) | `make test` |
-| Clock at the slow corner, full design | 575 MHz (1,739 ps) | 1,381 ps by the layout estimate of synthesis | `make synth` |
-| Cells and area, full design | | 373,423 cells (55,996 registers), 237,932 um2 with the RAM macros | `make synth` |
+| Clock at the slow corner, full design | 575 MHz (1,739 ps) | 1,149 ps by the layout estimate of synthesis; every unit but the ingress laid out with no negative slack at either corner (`syn/README.rst`) | `make synth` |
+| Cells and area, full design | | 395,368 cells (55,996 registers), 240,158 um2 with the RAM macros | `make synth` |
 | Line and branch coverage of the RTL | 90% | lines 100.0%, branches 99.8%, every exclusion with its reason in `lint/verilator.vlt`; the five corner cases of the requirements each hit | `make coverage` |
 | Mutants caught | 30 of 30, at most two waived | 30 rows over all seven units, 15 control and 15 data: 25 killed, 3 proved equivalent, 2 waived with reasons (`dv/mutants/table.csv`) | `make mutants` |
 | Formal proofs | constraint unit and in-flight tracking | constraint unit (grid, post-only, ordering, collar, range) at 4-bit prices by k-induction of depth 10; per-side in-flight tracking (one request per side, own flight, requote after ack, no cancel dropped, no side live after the kill drains, request stream, kill bound) at 2 instruments by k-induction of depth 6 | `make formal` |
-| Layout per unit, both corners | routed, no DRC violation, no negative slack, equivalent | met by the reciprocal, fair value and constraint units; see the known issues for the others | `make pnr` |
+| Layout per unit, both corners | routed, no DRC violation, no negative slack, equivalent | met by six of the seven units (decision and configuration at 64 instruments, inventory with trimmed register-file rails), each proved equivalent to its RTL; the ingress unit is a miss (known issues) | `make pnr-unit UNIT=...` |
+| Synthesized netlist started from unknown values | one top-level test passes, control outputs known out of reset | `smoke` passes, every valid and ready output known at each of the 2,637 edges out of reset | `make gl` |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| The layouts of the inventory and ingress units end with router DRC violations (spacing and shorts on M4 against the supply wires at the register-file macros), best 783 for inventory and 5,075 for ingress, so no corner timing is reported for them. | The macro placement and power grid around the register files need floorplan work. Two attempts were made on the ingress unit. |
-| The layouts of the decision and configuration units have not been completed. | See `syn/README.rst` for what was run. |
-| The gate-level run (`make gl`) passed `smoke` from unknown values on a netlist of the design before the per-side rework and has not been run on the present RTL. | Synthesis of the full design takes about 11 minutes on 4 threads and was not repeated after the last RTL change. |
+| The layout of the ingress unit ends with router DRC violations (spacing and shorts on M4 against the supply rails at its 64 register-file macros), best 5,075 after two attempts, so no corner timing is reported for it. | The register-file abstracts of the platform leave their M4 rails 0.024 um from the signal pins. The rail trimming that cleared the inventory unit was not tried on the ingress. |
+| The inventory unit routes cleanly only with copies of the register-file abstracts whose power rails stop 0.144 um inside the macro edge (`syn/trim_macro_rails.py`). On the platform's own abstracts it ended with 783 router faults. | The macros have no real layout, so only their abstracts change. A real register file would bring its own abstract. |
+| The decision and configuration units are laid out at 64 instruments, and `make pnr` over all seven units in one call has not been run. | At full size the decision unit has about 260,000 cells. Each unit was laid out with `make pnr-unit`. |
 | Equivalence of each routed unit was proved without pairing its registers one to one with the RTL, which is a weaker claim than a register-by-register match. | The equivalence job in `tools/` is set up that way; a paired run was not tried. |
 | With a book beat in every cycle, an instrument that needs a replay cannot get one, so its quotes are cancelled within 1,024 cycles (6,534 such cancels in `inflight_sustained_uniform`). | This is the specified behaviour: an instrument loses its quotes rather than quote on an old record, position or mode. |
 | An instrument never seen since reset keeps a set replay bit until its first update, and every sweep of the replay scanner offers it once, which the ingress discards. | It costs a few cycles of replay bandwidth per such instrument and sweep. |
