@@ -96,6 +96,8 @@ the configuration struct, and the other five at full size.
 
 ## Measured results
 
+The figures below are those of release 1.0. Each names the make target that measured it.
+
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
 | Latency from the book handshake to the first request beat, unthrottled | 24 cycles | 24 cycles worst (`latency_unthrottled`), 24 with acks returning after 2,000 to 6,000 cycles (`inflight_latency_slow_acks`), 24 with replays in the traffic (`replay_throughput_with_fills`) | `make test` |
