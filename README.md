@@ -125,6 +125,7 @@ The figures below are those of release 1.0. Each names the make target that meas
 | The layout of the ingress unit ends with router DRC violations (spacing and shorts on M4 against the supply rails at its 64 register-file macros), best 5,075 after two attempts, so no corner timing is reported for it. | The register-file abstracts of the platform leave their M4 rails 0.024 um from the signal pins. The rail trimming that cleared the inventory unit was not tried on the ingress. |
 | The inventory unit routes cleanly only with copies of the register-file abstracts whose power rails stop 0.144 um inside the macro edge (`syn/trim_macro_rails.py`). On the platform's own abstracts it ended with 783 router faults. | The macros have no real layout, so only their abstracts change. A real register file would bring its own abstract. |
 | The decision and configuration units are laid out at 64 instruments, and `make pnr` over all seven units in one call has not been run. | At full size the decision unit has about 260,000 cells. Each unit was laid out with `make pnr-unit`. |
+| Before repair, synthesis of the full design reports -971 ps and -866 ps on two nets of high fan-out: the ingress's initialization flag into the write address of the 64 book store macros, and the replay scanner's offer register into the replay bits and the book store address. | The layout estimate, which buffers such nets, meets the clock at 1,149 ps, and the unit layouts meet it after repair. The full design is not laid out as a whole. |
 | Equivalence of each routed unit was proved without pairing its registers one to one with the RTL, which is a weaker claim than a register-by-register match. | The equivalence job in `tools/` is set up that way; a paired run was not tried. |
 | With a book beat in every cycle, an instrument that needs a replay cannot get one, so its quotes are cancelled within 1,024 cycles (6,534 such cancels in `inflight_sustained_uniform`). | This is the specified behaviour: an instrument loses its quotes rather than quote on an old record, position or mode. |
 | An instrument never seen since reset keeps a set replay bit until its first update, and every sweep of the replay scanner offers it once, which the ingress discards. | It costs a few cycles of replay bandwidth per such instrument and sweep. |
