@@ -1,6 +1,13 @@
 Tamarack-MMQG interface specification
 =====================================
 
+Tamarack-MMQG holds two blocks, the quote engine and the order-book builder. Each has its own
+top, file list, package and registers, and each can be used without the other. The builder's
+record is the engine's book record, so the builder can feed the engine's book port directly.
+
+Quote engine
+------------
+
 Tamarack-MMQG turns three-level top-of-book updates for up to 1,024 instruments into
 inventory-skewed, tick-legal, non-crossing two-sided quote requests. Every book update enters
 one fixed-latency pipeline that never stalls. The pipeline checks the update's sequence number,
@@ -19,7 +26,7 @@ instruments, and sends the first request of an unthrottled update no later than 
 the update's handshake.
 
 Block overview
---------------
+~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -47,7 +54,7 @@ Block overview
        commit, generation, kill register
 
 Clock, reset and initialization
--------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``rst_ni`` is an asynchronous active-low reset. Its release is synchronized inside the engine
 by two flops. After the release, the engine runs an initialization sweep of 2,048 cycles that
@@ -106,7 +113,7 @@ ack check (see `Acks`_) and is dropped and counted as a bad ack. Software reload
 positions after a reset before it sets any mode other than off.
 
 Ports
------
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -158,13 +165,13 @@ accepts input beats under the following rules once initialization has ended:
   return acks.
 
 Record layouts
---------------
+~~~~~~~~~~~~~~
 
 Bit positions count from the least significant bit of the port. Reserved input bits are ignored.
 Prices and book quantities are unsigned integers, prices in minimum increments.
 
 Book record
-~~~~~~~~~~~
+^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -223,7 +230,7 @@ Each update is a full three-level snapshot of its instrument. Below, Pb1, Qb1, Q
 the bid level prices and quantities, and Pa1, Qa1, Qa2 and Qa3 those of the ask.
 
 Fill record
-~~~~~~~~~~~
+^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -248,7 +255,7 @@ Fill record
 The quantity alone moves the position. The side only selects which side's refresh flag is set.
 
 Request record
-~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -288,7 +295,7 @@ read of GENERATION returns in that cycle). A request produced by a replay carrie
 bits of the replayed record's sequence number and the generation that the replay sampled.
 
 Ack record
-~~~~~~~~~~
+^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -319,7 +326,7 @@ Ack record
 Order entry answers every request it receives with exactly one ack in the order of its choice.
 
 Configuration port
-------------------
+~~~~~~~~~~~~~~~~~~
 
 The AXI4-Lite slave runs on ``clk`` with 32-bit data and a 12-bit byte address. Use
 word-aligned addresses. ``s_axi_awprot``, ``s_axi_arprot`` and ``s_axi_wstrb`` are ignored, so
@@ -346,7 +353,7 @@ every write writes the whole word.
   that is both sets both bits. Every other access is answered with OKAY.
 
 Register map
-------------
+~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -489,7 +496,7 @@ Writing 1 to an error bit clears it. If a new error sets a bit in the cycle in w
 clears it, the bit stays set.
 
 Instrument record
------------------
+~~~~~~~~~~~~~~~~~
 
 Every instrument has one record in each of two banks. The pipeline reads the active bank, and
 stage commands write the inactive one. The staging window holds one record as software writes
@@ -569,7 +576,7 @@ it. Each field sits right-aligned in its own register.
      - The instrument bucket refills one token every 2^token_shift cycles
 
 Validation
-~~~~~~~~~~
+^^^^^^^^^^
 
 A stage command validates the window against the rules below in this order. The first rule
 that fails is reported in ERROR bits 11:8, ERROR invalid is set, and nothing is written. Ticks,
@@ -611,7 +618,7 @@ edges and limits of bands at or above band_count are not checked.
      - source <= 2
 
 Derived values
-~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^
 
 A valid record is stored with these values, computed exactly in integers:
 
@@ -639,7 +646,7 @@ A valid record is stored with these values, computed exactly in integers:
      - band_count - 1
 
 Staging and commit
-------------------
+~~~~~~~~~~~~~~~~~~
 
 To change the record of an instrument, you write every field of the window, then write the
 instrument number to STAGE. The engine latches the window, validates and derives it, and writes
@@ -685,7 +692,7 @@ POS_READ while a position command is running, and COMMIT while a stage command i
 waiting. A refused command changes nothing except ERROR.
 
 Timing reference
-----------------
+~~~~~~~~~~~~~~~~
 
 An update enters the pipeline in one cycle, its entry cycle u: the cycle of its book handshake,
 or for a replay the cycle in which it is injected (`Book store and replays`_). Every other path
@@ -729,7 +736,7 @@ A change made in a cycle is visible from the next cycle. The order of the effect
 resolution cycle is given in `Resolution`_.
 
 Sequence numbers
-----------------
+~~~~~~~~~~~~~~~~
 
 The engine keeps, per instrument, a seen bit and the last accepted sequence number. For a book
 update with sequence number s, let diff be s minus the last sequence number, taken modulo 2^32
@@ -769,7 +776,7 @@ cycles u-3 to u-1. In every other case it is passed and carries the latest accep
 of its instrument.
 
 Book store and replays
-----------------------
+~~~~~~~~~~~~~~~~~~~~~~
 
 A quote must follow a fill, a commit or a finished round trip even when the book of its
 instrument stays quiet. The ingress keeps the latest accepted book record of every instrument
@@ -778,7 +785,7 @@ update with verdict accepted or gap. Each instrument also has a replay bit, whic
 record to be sent through the pipeline again.
 
 Replay bits
-~~~~~~~~~~~
+^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -810,7 +817,7 @@ swallows a replay that was asked for. A replay may be redundant, but one that is
 lost.
 
 Replay injection
-~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^
 
 The decision unit serves the set bits round robin, 64 instruments at a time, and hands one
 instrument at a time to the ingress. The ingress reads the instrument's record from the book
@@ -836,7 +843,7 @@ requests carry the low 24 bits of the stored sequence number and the generation 
 is counted in replays at its entry and in exactly one outcome at its resolution.
 
 Starvation
-~~~~~~~~~~
+^^^^^^^^^^
 
 A replay enters only in a cycle without a book beat, so a stream that delivers a beat every
 cycle holds it off. The engine ticks an epoch every 256 cycles (CFG.replay_epoch), in the
@@ -858,7 +865,7 @@ not in flight is issued by cycle s+1,024. A side in flight gets its cancel at it
 is live after it.
 
 Pricing
--------
+~~~~~~~
 
 All prices are unsigned integers in increments. Intermediate values are exact integers of the
 widths given, and the operators below are exact: floor and ceil round toward minus and plus
@@ -866,7 +873,7 @@ infinity, ``<<`` multiplies by a power of two, and ``>>`` on a non-negative valu
 division by it.
 
 Fair value
-~~~~~~~~~~
+^^^^^^^^^^
 
 ::
 
@@ -892,7 +899,7 @@ both sides are pulled. A locked book (Pb1 = Pa1) is valid, with S = 0. The fair 
 Pb1 + offset / 2^16. For source mid, f = 0 and n17 = 32768, so the offset is S << 15.
 
 Reciprocal
-~~~~~~~~~~
+^^^^^^^^^^
 
 The operand is x = 1 + f / 2^16 with f of 16 bits. Its top 4 bits select one of 16 segments
 and its low 12 bits are the offset d in the segment. Each segment has coefficients c0 (17 bits),
@@ -913,7 +920,7 @@ operands, the result differs from 2^32 / (2^16 + f) by at most 1 (2^-16 in value
 case is f = 0, where the result is 65535, and no result reaches 65536.
 
 Inventory
-~~~~~~~~~
+^^^^^^^^^
 
 The position of an instrument is a signed 32-bit value. A fill adds its quantity, saturating at
 -2^31 and 2^31-1. The snapshot P of an update accepted in cycle u includes exactly the fills
@@ -959,7 +966,7 @@ rounding is above zero. Past the hard limit, the cap of the exposure-increasing 
 negative, so that side is pulled.
 
 Constraint
-~~~~~~~~~~
+^^^^^^^^^^
 
 The constraint stage applies, in order, the minimum spread, the post-only clamp against the
 producing book, band selection, tick rounding and the range and collar checks:
@@ -993,7 +1000,7 @@ band. The following hold for every enabled side:
 * with a collar, both prices are within it.
 
 Decision
---------
+~~~~~~~~
 
 The decision compares the desired quote of each side with what order entry holds or is about to
 hold, bid before ask. Each of the 2,048 sides is tracked on its own, and a side has at most one
@@ -1002,7 +1009,7 @@ of their acks. Nothing is stored for later except per-side flags. A quote that c
 once is recomputed by a replay (`Book store and replays`_).
 
 State per side
-~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -1034,7 +1041,7 @@ side not live. Every other step keeps it. A forced cancel owed or after ack is n
 a decision.
 
 Resolution
-~~~~~~~~~~
+^^^^^^^^^^
 
 Every change to the per-side state, the replay bits, the buckets and the request queue is made
 in a resolution cycle. For an update entering in u this is cycle t = u+21. Within a cycle the
@@ -1052,7 +1059,7 @@ the limit pull, the kill or the starvation rule wins over a clear by a decision.
 5 and 6 run in every cycle, whether or not an update is resolved in it.
 
 Actions
-~~~~~~~
+^^^^^^^
 
 A side compares its desired quote D with a reference, after steps 1 to 3. The reference is the
 live quote L when the side is not in flight. When it is in flight, the reference is the request
@@ -1089,7 +1096,7 @@ or no fair still cancel their live sides, because both sides are disabled. While
 effect every decision is killed: it issues nothing and changes nothing.
 
 Sides not in flight
-~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -1116,7 +1123,7 @@ For it, a side whose action is new or replace, or nothing, keeps its refresh and
 the replay bit of the instrument is set. Its cancels go as above.
 
 Sides in flight
-~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^
 
 No tokens are taken and nothing is throttled for a side in flight. The action against R only
 sets the flags that the ack will act on.
@@ -1139,7 +1146,7 @@ new or replace issued by a decision needs the side not in flight, an update whos
 flight never sends, and the ack brings the side back through a replay.
 
 Acks
-~~~~
+^^^^
 
 An ack handshaked in cycle a is applied at step 1 of the resolution in a+2. It is valid when
 all of these hold:
@@ -1193,14 +1200,14 @@ than 16 entries at the start of the cycle. A side whose cancel is issued here is
 from the next cycle.
 
 Refresh
-~~~~~~~
+^^^^^^^
 
 A side's refresh flag is set by a fill of that side at the resolution in f+2 and by a new or
 replace rejected with reject (other) or status 3. It is cleared when a decision issues a new or
 replace for the side. A fill's set wins over a clear in the same cycle.
 
 Fills and the recent-fill rule
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A fill handshaked in cycle f sets the refresh flag of its side and the replay bit of its
 instrument at the resolution in f+2. An update entering in cycle u whose instrument has a fill
@@ -1213,7 +1220,7 @@ If a filled order was fully filled, order entry rejects the following replace as
 leaves the side not live, and the replay that the reject asks for sends a new.
 
 Fill-path limit pull
-~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^
 
 A fill that leaves the position past the soft limit pulls the exposure-increasing side at once,
 so the limits hold even while no update of the instrument can pass the pipeline. At step 3 of
@@ -1236,7 +1243,7 @@ forced cancel:
      - Nothing
 
 Owed cancels and the scanner
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Cancels are never dropped. A side counts as owed when it is live, not in flight, and its owed
 flag is set, or the kill is in effect, or its instrument is marked starved. The owed-cancel
@@ -1260,7 +1267,7 @@ otherwise. It is counted starved when the instrument is marked starved. A side t
 waits for the next visit of its chunk. A full sweep is 32 consecutive visits.
 
 Token buckets
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 Each instrument bucket is kept as the cycle F at which it is full again (0 after reset). For an
 update resolved in cycle t (counted from reset) with token_depth D and s = 2^token_shift, the
@@ -1284,7 +1291,7 @@ Tokens are taken only by a new or replace that a decision issues, the same numbe
 buckets. Cancels never take tokens.
 
 Output budget and request queue
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The port sends one beat per cycle, and one update may need two requests. Requests issued by
 decisions wait in a direct queue of 4 entries (bid before ask). Cancels issued by the ack path
@@ -1313,7 +1320,7 @@ after-ack flags are cleared, the replay bit of the instrument is set, and a side
 gets a forced cancel owed. A beat already valid on the port completes.
 
 Outcomes
-~~~~~~~~
+^^^^^^^^
 
 Every book update and every replay is counted in exactly one outcome at its resolution, the
 first of this list that applies:
@@ -1344,7 +1351,7 @@ first of this list that applies:
      - Nothing was needed
 
 Kill
-----
+~~~~
 
 Writing 1 to KILL in cycle k stops quoting within 4 cycles. The kill is in effect from cycle
 k+2. It acts lazily, because no path can rewrite 2,048 sides in one cycle. While it is in
@@ -1378,7 +1385,7 @@ live. Replay bits that were cleared by killed replays stay clear, so an instrume
 at its next book update or replay.
 
 Position commands
------------------
+~~~~~~~~~~~~~~~~~
 
 A position command handshaked in cycle p is passed to the fill path in cycle p+1, with the
 instrument and the value that POS_VALUE held in cycle p. ``fill_ready_o`` is low in cycle p+1,
@@ -1397,7 +1404,7 @@ cleared in the same cycle, so a read of POS_VALUE handshaked in p+4 or later ret
 result. If a register write to POS_VALUE lands in the same cycle, the read-back result wins.
 
 Counters
---------
+~~~~~~~~
 
 Each counter is 32 bits wide and wraps. An event is visible to a read handshaked 2 or more
 cycles after the cycle in which the unit reports it, and outcomes are reported at the
@@ -1507,7 +1514,7 @@ counted.
      - Cancels issued by the scanner or the ack path for an instrument marked starved
 
 Where requests meet
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -1587,7 +1594,7 @@ Where requests meet
      - Order free.
 
 Properties you can rely on
---------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every request satisfies these at the port:
 
@@ -1610,7 +1617,7 @@ Every request satisfies these at the port:
 * Once the kill has drained, no side is live.
 
 Known limitations
------------------
+~~~~~~~~~~~~~~~~~
 
 * Acks for requests sent before a reset are dropped as bad acks, so order entry must be reset
   with the engine.
@@ -1618,3 +1625,651 @@ Known limitations
   loses its quotes rather than quoting on an old record, position or mode, and quotes again
   when its replay or its next book update enters.
 * A replay requotes from the latest book record of its instrument, however old that record is.
+
+Order-book builder
+------------------
+
+The order-book builder takes a normalized market-by-order feed, keeps every live order and the
+price levels they form for up to 1,024 instruments, and publishes a three-level book record
+whenever the published view of an instrument changes. Its record is the quote engine's book
+record bit for bit, so the builder can drive the engine's book port directly, but it is a
+block of its own with its own top (``tmq_book_top``), file list (``rtl/tmq_book.f``),
+package (``tmq_book_pkg``), registers and register header (``include/tmq_book_regs.h``).
+
+Every message passes one fixed-latency pipeline in arrival order. The large tables are
+one-port RAMs, so the pipeline works in slots of two cycles and takes one message every two
+cycles (a replace takes two slots). Orders live in a hashed table of four-way sets with a
+small stash, and the levels of each instrument side are kept as a sorted array of the best
+D levels with the rest of the side's quantity held as one unranked amount. Everything is
+synchronous to ``clk`` (575 MHz), and every time below is counted in cycles of that clock.
+
+Builder sizes
+~~~~~~~~~~~~~
+
+The sizes are fields of the configuration struct ``tmq_book_pkg::cfg_t``, passed to the top as
+the parameter ``CFG``. The message and record structs are the type parameters ``msg_t`` and
+``book_t``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Default
+     - Meaning
+   * - ``instruments``
+     - 1,024
+     - Instruments served, numbered from 0. At most 1,024.
+   * - ``sets``
+     - 4,096
+     - Sets of the order table, a power of two (S below)
+   * - ``ways``
+     - 4
+     - Ways of each set
+   * - ``stash``
+     - 16
+     - Entries of the fully associative stash
+   * - ``levels``
+     - 16
+     - Ranked levels per instrument side (D below), at least 3
+
+At the default size the table holds 16,384 orders in its sets and 16 in the stash.
+
+Builder reset and initialization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst_ni`` is an asynchronous active-low reset, and its release is synchronized inside the
+builder by two flops. There is one clock domain, so there is no partial reset. A reset
+empties every book, forgets the last feed sequence number, clears ERROR and every counter, and
+starts every instrument's output sequence numbers again from 1. After the release, the
+builder runs an initialization sweep that writes every order set and every level row. It
+takes S cycles at most (4,096 at the default size).
+
+Counting the first cycle after the rising edge of ``rst_ni`` as cycle 0:
+
+* While ``rst_ni`` is low, every ready and valid output of the builder is low.
+* ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` can be high from cycle 3. Reads
+  return normally during the sweep. A command written during the sweep gets SLVERR and does
+  nothing (`Builder commands`_).
+* ``msg_ready_o`` stays low until the sweep has ended and rises no later than cycle S + 16.
+  STATUS bit 0 reads 1 from the cycle in which ``msg_ready_o`` first rises. A message held
+  valid through the sweep is accepted in the first cycle in which ``msg_ready_o`` is high.
+* ``book_valid_o`` stays low until a message or command has published a record.
+
+Because a reset restarts the output sequence numbers, a consumer that drops records whose
+sequence number is not newer than the last it saw, like the quote engine, must be reset
+together with the builder. A clear or a clear-all never resets the numbers.
+
+Builder ports
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 10 52
+
+   * - Port
+     - Width
+     - Direction
+     - Function
+   * - ``clk``
+     - 1
+     - in
+     - Clock, 575 MHz
+   * - ``rst_ni``
+     - 1
+     - in
+     - Asynchronous reset, active low
+   * - ``msg_valid_i``, ``msg_ready_o``, ``msg_i``
+     - 256
+     - in
+     - Feed messages, one per beat (`Message record`_)
+   * - ``book_valid_o``, ``book_ready_i``, ``book_o``
+     - 448
+     - out
+     - Book records, one per beat, the quote engine's book record (`Book record`_)
+   * - ``s_axi_*``
+     - 32
+     - slave
+     - AXI4-Lite configuration port, 12-bit byte address (`Builder registers`_)
+
+Both streams use valid and ready. A transfer (handshake) happens in a cycle in which valid and
+ready are both high at the rising edge that ends it. The builder raises ``book_valid_o`` only
+with a complete record and holds valid and the data stable until the handshake. It never
+drops, merges or reorders records, whatever ``book_ready_i`` does. A source must likewise hold
+``msg_valid_i`` and ``msg_i`` stable until the handshake.
+
+Message record
+~~~~~~~~~~~~~~
+
+Reserved bits are ignored. Prices are unsigned integers in minimum increments, and quantities
+are unsigned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 18 67
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 255:238
+     - reserved
+     -
+   * - 237:235
+     - kind
+     - 0 add, 1 execute, 2 cancel, 3 delete, 4 replace, 5 clear; 6 and 7 are unknown
+   * - 234:225
+     - instrument
+     - Instrument number
+   * - 224
+     - side
+     - 0 bid, 1 ask (add only)
+   * - 223:192
+     - feed_seq
+     - Feed sequence number
+   * - 191:128
+     - reference
+     - Order reference (for a replace, the order that is replaced)
+   * - 127:64
+     - new_reference
+     - Reference of the new order (replace only)
+   * - 63:32
+     - price
+     - Price (add and replace)
+   * - 31:0
+     - quantity
+     - Quantity (add, execute, cancel and replace)
+
+The kinds act as follows on an order that the builder holds (a live order, `Order table`_).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Kind
+     - Effect
+   * - add
+     - Stores a new order with the message's reference, instrument, side, price and quantity,
+       and adds the quantity to the level at that price.
+   * - execute
+     - Reduces the order by the message's quantity and takes the same quantity from its
+       level. An order that reaches zero is removed.
+   * - cancel
+     - As execute. The two kinds differ only in the counter they move.
+   * - delete
+     - Removes the order and takes its remaining quantity from its level.
+   * - replace
+     - Removes the order, as delete, and stores a new order under ``new_reference`` at the
+       message's price and quantity, on the instrument and side of the removed order.
+   * - clear
+     - Empties both sides of the instrument and removes all its orders.
+
+For every kind but add, the stored order governs: its instrument, side and price are used,
+and the message's side and price are ignored. A message whose instrument differs from the
+stored one is counted as a mismatch (`Message outcomes`_) and otherwise acts normally.
+
+Record fields
+~~~~~~~~~~~~~
+
+The record is the quote engine's book record (448 bits, `Book record`_ in the quote engine's
+chapter). The builder fills it as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Bits
+     - Field
+     - Value
+   * - 447:426
+     - reserved
+     - 0
+   * - 425:416
+     - instrument
+     - Instrument number
+   * - 415:384
+     - seq_num
+     - Output sequence number of the instrument, 1 for its first record after reset and one
+       more for each further record of that instrument, modulo 2^32
+   * - 383:192
+     - bid[0..2]
+     - The published bid levels, best first, each a 32-bit price and a 32-bit quantity
+   * - 191:0
+     - ask[0..2]
+     - The published ask levels, best first
+
+A level that the published view does not hold has price 0 and quantity 0. A level's
+quantity is its aggregate quantity, saturated to 2^32 - 1.
+
+Feed sequence and message checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every accepted message goes through the checks below in this order. The first that applies
+decides its fate, and the message moves exactly one of the counters named.
+
+1. Sequence. The builder keeps the feed sequence number of the last message that passed this
+   check. Let diff be ``feed_seq`` minus that number, modulo 2^32, read as a signed 32-bit
+   value. If diff is 0 or negative, the message is stale: it is dropped and counted (STALE,
+   ERROR stale). If diff is 2 or more, the gap is counted (GAP, ERROR gap), and the message
+   goes on. In both the gap and the in-order case (diff of 1) the last number becomes
+   ``feed_seq``. The first message after reset passes with no stale or gap check. Register
+   commands do not take part. The builder does not recover from a gap: the feed handler
+   does, and clears of the affected instruments reset their books.
+2. Kind. A kind of 6 or 7 is dropped and counted (DROP_KIND, ERROR drop).
+3. Instrument. An instrument of ``instruments`` or more is dropped and counted (DROP_RANGE,
+   ERROR drop). This cannot happen at 1,024 instruments.
+4. Quantity. An add, execute, cancel or replace with a quantity of 0 is dropped and counted
+   (DROP_ZERO, ERROR drop).
+5. Otherwise the message is counted by its kind (ADD to CLEAR) and enters the pipeline.
+
+A dropped message changes nothing else and publishes nothing.
+
+Order table
+~~~~~~~~~~~
+
+The order table holds orders in S sets of ``ways`` ways, plus a fully associative stash of
+``stash`` entries. The set of a reference is the XOR fold of its 64 bits: with s = log2(S),
+the reference is cut into s-bit pieces from bit 0 upwards, the last piece zero-extended, and
+the pieces are XORed together. At the default size (s = 12) the pieces are bits 11:0, 23:12,
+35:24, 47:36, 59:48 and 63:60. Exchanges allocate references mostly in sequence, so
+consecutive references fall into consecutive sets.
+
+An order is live from the add that stores it until its removal or a clear of its instrument.
+Every lookup compares a reference with the ways of its set and with every stash entry. An add
+whose reference is not live is stored in the lowest-numbered free way of its set, or, when
+all ways of the set hold live orders, in the lowest-numbered free stash entry. When the stash
+is full too, the add is not stored (table full, below). A removed order frees its way or
+stash entry at once. A reference is live at most once.
+
+A clear retires every order of its instrument at once. Each instrument has a 16-bit epoch
+that the clear increments, and a way holds the epoch of its instrument at the add. This gives
+the one limit of the table: an order whose set is not written while its instrument is cleared
+65,536 times can become live again. Any write to the set (an add, reduce or removal of any
+order in it) frees the ways of cleared orders for good.
+
+Level book
+~~~~~~~~~~
+
+Each instrument side keeps up to D ranked levels, sorted best first (bids by falling price,
+asks by rising price), each with a price and an aggregate quantity. The side also keeps its
+unranked quantity and, while that is nonzero, its unranked bound. The ranked levels are the
+best levels of the side: every ranked level is strictly better than the bound, and every
+order that no ranked level holds sits at or behind the bound. A price is better than another
+on the bid side when it is higher, and on the ask side when it is lower.
+
+Every operation that changes quantity applies an increase or a decrease of quantity q at
+price p on one side.
+
+An increase:
+
+1. If a ranked level has price p, its quantity grows by q.
+2. Otherwise, if the unranked quantity is 0 or p is better than the bound, the price is
+   ranked:
+
+   a. With fewer than D ranked levels, a new level (p, q) is inserted in order.
+   b. With D ranked levels and p worse than the worst of them, q is added to the unranked
+      quantity, and the bound becomes p if the unranked quantity was 0 or p is better than
+      the bound.
+   c. With D ranked levels and p better than the worst of them, the new level is inserted in
+      order and the worst level leaves the array: its quantity is added to the unranked
+      quantity, and the bound becomes its price.
+
+3. Otherwise q is added to the unranked quantity, and the bound stays.
+
+A decrease:
+
+1. If a ranked level has price p and q is less than its quantity, the quantity shrinks by q.
+   If q equals its quantity, the level is removed and the worse levels move up by one. If q is
+   greater, the level is removed as well, and the instrument becomes inexact (level short).
+2. Otherwise q is taken from the unranked quantity. When the unranked quantity reaches 0,
+   the bound is cleared. If q is greater than the unranked quantity, the unranked quantity
+   becomes 0, the bound is cleared and the instrument becomes inexact (level short).
+
+A ranked level never comes back from the unranked quantity, because the builder does not know
+the prices that make it up. Cases 2b, 2c and 3 of an increase each count one unranked push
+(UNRANKED_PUSH).
+
+A side is degraded while it has unranked quantity and fewer than three ranked levels. An
+instrument is inexact after any of the events named inexact in `Message outcomes`_, and it
+stays inexact until a clear of the instrument. Degraded ends by itself when the side again has
+three ranked levels or its unranked quantity drains to 0.
+
+Aggregate quantities are 48 bits wide. A level or unranked quantity can pass 2^48 - 1 only
+through more than 65,536 orders of the largest quantity that the table could not store, which
+is the limit of the level book.
+
+Published view and records
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The published view of an instrument is its three best ranked levels on each side, levels
+past the ranked count empty. While the instrument is inexact, or either of its sides is
+degraded, the view is empty on both sides, so that a consumer like the quote engine pulls its
+quotes.
+
+Every operation that reaches the level book compares the view before it with the view after
+it. When they differ, the instrument's output sequence number increments and a record with the
+new view is published. When they are equal, nothing is published and the number stays. A
+message therefore publishes at most one record. The records of an instrument carry consecutive
+sequence numbers, and the records of all instruments leave in the order in which their
+messages and commands entered.
+
+A replace publishes once. Its two halves run in consecutive slots, the delete half publishes
+nothing, and the add half compares the view after both halves with the view before the delete
+half. A consumer never sees the book between the halves.
+
+Message outcomes
+~~~~~~~~~~~~~~~~
+
+The table gives the outcome of every message that enters the pipeline. "Inexact" names the
+instrument that becomes inexact; each row moves the counter and sets the ERROR bit named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 34 18
+
+   * - Message
+     - Condition
+     - Effect
+     - Counter, ERROR bit
+   * - add
+     - Reference not live, free way or stash entry
+     - Order stored, increase of the message's quantity at its price and side
+     -
+   * - add
+     - Reference not live, set and stash full
+     - Order not stored, increase applied all the same, message instrument inexact
+     - TABLE_FULL, table full
+   * - add
+     - Reference live
+     - Message dropped, message instrument inexact
+     - DUPLICATE, duplicate
+   * - execute, cancel
+     - Live, quantity less than remaining
+     - Remaining quantity reduced, decrease of the message's quantity
+     -
+   * - execute, cancel
+     - Live, quantity equal to remaining
+     - Order removed, decrease of the message's quantity
+     -
+   * - execute, cancel
+     - Live, quantity greater than remaining
+     - Order removed, decrease of the remaining quantity, stored instrument inexact
+     - OVER_REDUCE, over-reduce
+   * - delete
+     - Live
+     - Order removed, decrease of its remaining quantity
+     -
+   * - replace
+     - Old reference live, new reference not live after the removal, room
+     - Old order removed as by delete, new order stored on the old order's instrument and
+       side at the message's price and quantity, increase applied, one record at most
+     -
+   * - replace
+     - Old reference live, new reference live after the removal
+     - Old order removed, new order dropped, old order's instrument inexact
+     - DUPLICATE, duplicate
+   * - replace
+     - Old reference live, no room for the new order
+     - Old order removed, new order not stored, increase applied, old order's instrument
+       inexact
+     - TABLE_FULL, table full
+   * - execute, cancel, delete, replace
+     - Reference not live
+     - Nothing changes but the message instrument becomes inexact (a replace is counted once)
+     - UNKNOWN, unknown
+   * - execute, cancel, delete, replace
+     - Live, stored instrument differs from the message's
+     - As the rows above, on the stored instrument
+     - MISMATCH, mismatch (as well)
+   * - clear
+     - Always
+     - Both sides emptied, inexact cleared, every order of the instrument retired, output
+       sequence number kept
+     -
+
+Decreases that find less quantity than they take make the instrument inexact as given in
+`Level book`_ (LEVEL_SHORT, ERROR level short). On a correct feed this does not happen.
+
+Operations of register commands act as follows. A clear command acts as a clear message. A
+query reads the instrument's status into the query registers and changes nothing. Neither
+moves a message counter.
+
+Rate, slots and credit
+~~~~~~~~~~~~~~~~~~~~~~
+
+The pipeline starts an operation in the first cycle of a slot, and slots begin every other
+cycle at a fixed phase. ``msg_ready_o`` is high only in the first cycle of a slot, so the
+builder accepts at most one message every two cycles, and after a replace it accepts nothing
+for the three cycles that follow (the add half takes the next slot). With ``book_ready_i``
+high and no command waiting, ``msg_ready_o`` is high in every slot after the sweep, so one
+message every two cycles and one replace every four are sustained whatever the mix of
+instruments, sets and kinds.
+
+The builder has a record FIFO of 8 entries. A message or command enters only while the
+FIFO's free entries exceed the operations in flight that can still publish, so a record
+always has room when it is published. With ``book_ready_i`` low, the builder therefore takes
+messages until 8 records are held or owed, and then holds ``msg_ready_o`` low until records
+leave. Commands wait for the same credit.
+
+Latency
+~~~~~~~
+
+With the message handshake in cycle 0, ``book_ready_i`` high and the FIFO empty, the record
+that a message publishes is valid on ``book_o`` no later than cycle 16, and that of a replace
+no later than cycle 18. The builder's own pipeline gives the same latency to every message.
+
+Builder registers
+~~~~~~~~~~~~~~~~~
+
+The AXI4-Lite slave runs on ``clk`` with 32-bit data and a 12-bit byte address. Use
+word-aligned addresses. ``s_axi_awprot``, ``s_axi_arprot`` and ``s_axi_wstrb`` are ignored, so
+every write writes the whole word. The slave takes one write at a time, with the address and
+data accepted together in one cycle, and one read at a time. A read's data is valid no
+earlier than the cycle after its address handshake. Registers of the builder:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 62
+
+   * - Address
+     - Name
+     - Access
+     - Function
+   * - 0x000
+     - CONTROL
+     - W
+     - Bit 0: write 1 to clear every instrument (clear-all command). Bit 1: write 1 to clear
+       the event counters. Reads 0.
+   * - 0x004
+     - STATUS
+     - R
+     - Bit 0: initialization done. Bit 1: a command is running. Bit 2: ERROR is not zero.
+   * - 0x008
+     - ERROR
+     - R/W1C
+     - Sticky error bits, below. Writing 1 to a bit clears it.
+   * - 0x00C
+     - CLEAR
+     - W
+     - Bits 9:0: instrument to clear (clear command). Reads 0.
+   * - 0x010
+     - QUERY
+     - R/W
+     - Bits 9:0: instrument whose status to read (query command). Reads the instrument of
+       the last query.
+   * - 0x014
+     - QUERY_BOOK
+     - R
+     - Status of the queried instrument: bits 4:0 bid ranked count, 12:8 ask ranked count,
+       16 bid unranked quantity present, 17 ask unranked quantity present, 18 bid degraded,
+       19 ask degraded, 20 inexact
+   * - 0x018
+     - QUERY_ORDERS
+     - R
+     - Bits 15:0: live orders of the queried instrument that the table holds
+   * - 0x01C
+     - QUERY_SEQ
+     - R
+     - Output sequence number of the queried instrument's last record, 0 if none since reset
+   * - 0x020
+     - SIZE
+     - R
+     - Bits 15:0: ``instruments``. Bits 23:16: ``levels``.
+   * - 0x100 + 4 i
+     - counter i
+     - R
+     - Counters, below
+
+Every other address is unmapped: a read returns 0 and a write does nothing, both with OKAY.
+Bits above a register's fields read as 0.
+
+ERROR bits: 0 stale, 1 gap, 2 drop (unknown kind, instrument out of range or zero
+quantity), 3 unknown reference, 4 duplicate, 5 mismatch, 6 table full, 7 over-reduce, 8 level
+short. A bit set by an event in the cycle in which a write clears it stays set.
+
+Counters are 32 bits wide and wrap, except LIVE and LIVE_PEAK, which cannot pass 2^15.
+Counter i sits at 0x100 + 4 i.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - i
+     - Name
+     - Counts
+   * - 0
+     - ADD
+     - Add messages that entered the pipeline
+   * - 1
+     - EXECUTE
+     - Execute messages that entered
+   * - 2
+     - CANCEL
+     - Cancel messages that entered
+   * - 3
+     - DELETE
+     - Delete messages that entered
+   * - 4
+     - REPLACE
+     - Replace messages that entered
+   * - 5
+     - CLEAR
+     - Clear messages that entered (not clear commands)
+   * - 6
+     - STALE
+     - Stale messages dropped
+   * - 7
+     - GAP
+     - Sequence gaps
+   * - 8
+     - DROP_KIND
+     - Messages of unknown kind dropped
+   * - 9
+     - DROP_ZERO
+     - Messages with zero quantity dropped
+   * - 10
+     - DROP_RANGE
+     - Messages with an instrument out of range dropped
+   * - 11
+     - UNKNOWN
+     - Messages whose reference is not live
+   * - 12
+     - DUPLICATE
+     - Adds, and replaces' new orders, whose reference is live
+   * - 13
+     - MISMATCH
+     - Messages whose instrument differs from the stored order's
+   * - 14
+     - TABLE_FULL
+     - Orders not stored for lack of room
+   * - 15
+     - OVER_REDUCE
+     - Executes and cancels larger than the remaining quantity
+   * - 16
+     - LEVEL_SHORT
+     - Decreases larger than the level or unranked quantity they take from
+   * - 17
+     - UNRANKED_PUSH
+     - Increases that added to an unranked quantity
+   * - 18
+     - RECORDS
+     - Records published
+   * - 19
+     - LIVE
+     - Live orders that the table holds now
+   * - 20
+     - LIVE_PEAK
+     - Highest value of LIVE
+
+An event is in the counters and ERROR no later than cycle 16 after the handshake of its
+message, so read them after the builder has been idle for 16 cycles. Writing 1 to CONTROL bit
+1 sets counters 0 to 18 to 0 and LIVE_PEAK to LIVE, at the end of the write's handshake cycle.
+Events of that cycle are lost to the counters.
+
+Builder commands
+~~~~~~~~~~~~~~~~
+
+A write of CONTROL bit 0 (clear-all), of CLEAR or of QUERY is a command. A command enters the
+pipeline as one operation in a slot of its own (clear-all as one clear per instrument, in
+instrument order), under the same credit as a message. From the cycle after the command's
+write handshake until its last operation has entered, ``msg_ready_o`` is low, so a message
+accepted in or before the handshake cycle enters before the command and one accepted later
+enters after it.
+
+The write response waits until the command's last operation has entered the pipeline, and for
+a query until its result is in QUERY_BOOK, QUERY_ORDERS and QUERY_SEQ. STATUS bit 1 is set
+from the cycle after the write handshake until the response is valid. A command gets SLVERR
+and does nothing when it is written during the initialization sweep, or when CLEAR or QUERY
+names an instrument of ``instruments`` or more. A write of CONTROL with bit 0 clear and
+bit 1 set is not a command and is never refused.
+
+Each clear of a clear-all acts as a clear message of its instrument: it publishes an empty
+record if the instrument's view was not already empty, and the output sequence numbers go on.
+A clear-all of 1,024 instruments takes at least 2,048 cycles.
+
+Where operations meet
+~~~~~~~~~~~~~~~~~~~~~
+
+The builder processes operations in the order in which they enter, and the result is exactly
+that of processing them one at a time in that order. The table names the cases where
+operations meet on one resource.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - Operations on one set, or on one instrument, in consecutive slots
+     - Each sees every effect of the one before it (one-at-a-time result).
+   * - An operation in the slot after a clear of its instrument
+     - It sees the empty book and none of the instrument's orders.
+   * - The two halves of a replace
+     - They take consecutive slots, nothing enters between them, and they publish at most one
+       record, after both.
+   * - A replace whose new reference equals its old one
+     - The old order is removed and the new one stored under the same reference.
+   * - A message and a command
+     - Ordered by entry as given in `Builder commands`_. A clear or query command that
+       follows a message sees its effects.
+   * - Records and the FIFO with ``book_ready_i`` low
+     - Records wait in the FIFO in publication order. No record is dropped, merged or
+       reordered, and ``msg_ready_o`` stays low while no credit is left.
+   * - A command waiting for credit
+     - Its write response waits too, and no message enters before it.
+   * - A write to ERROR and a new error in the same cycle
+     - The bit stays set.
+   * - A counter clear and an event in the same cycle
+     - The event is lost to the counters.
+   * - Reads of counters, STATUS and ERROR during traffic
+     - A read sees every event at least 16 cycles older than its address handshake. Which of
+       the younger events it sees is free.
+
+Builder limits
+~~~~~~~~~~~~~~
+
+* An order whose set is not written while its instrument is cleared 65,536 times can become
+  live again (`Order table`_).
+* A level or unranked quantity can wrap past 2^48 - 1 only as given in `Level book`_.
+* The builder does not recover from a feed gap on its own.
+* After a reset the output sequence numbers restart from 1, so the consumer must be reset
+  with the builder.
