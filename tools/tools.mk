@@ -9,6 +9,10 @@ export TMQ_SIM = $(SIM_RUN) --top $(TB_TOP) -f $(RTL_F) -f $(MACROS_F) -f $(TB_F
 export TMQ_SIM_ARGS = --seed {seed}
 export TMQ_SIM_RANDOM_ARGS = --two-state=random:{seed} --two-state-module $(TOP)
 
+# Builder top-level testbench runs, passed to the runner by the Makefile
+BOOK_SIM = $(SIM_RUN) --top $(BOOK_TB_TOP) -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F)
+BOOK_SIM_RANDOM_ARGS = --two-state=random:{seed} --two-state-module $(BOOK_TOP)
+
 # Gate-level run of the synthesized netlist with the platform's cell models, timing off,
 # from unknown values; only the packages of the RTL list are compiled beside the netlist
 CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
@@ -25,11 +29,20 @@ MACRO_MODELS = $(shell grep -v '^//' $(MACROS_F))
 ELAB_RUN = $(GATESYN) --run-record $(BUILD)/elab/run.json lint --top $(TOP) \
   --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) -f $(RTL_F)
 
+ELAB_BOOK_RUN = $(GATESYN) --run-record $(BUILD)/elab-book/run.json lint --top $(BOOK_TOP) \
+  --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) -f $(BOOK_RTL_F)
+
 SYNTH_TOP_UNITS := u_reset_sync u_ingress u_recip u_fairvalue u_inventory u_constraint u_decision u_config
 SYNTH_RUN = SYNTH_TOP=$(TOP) SYNTH_RTL_F=$(RTL_F) SYNTH_SDC=$(SDC_FILE) SYNTH_OUT=$(BUILD)/synth \
   SYNTH_UNITS="$(SYNTH_TOP_UNITS)" \
   SYNTH_LIBS="$(WC_LIB_FILES) $(MACRO_LIB_FILES)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
   SYNTH_THREADS=$(THREADS) $(GATESYN) --run-record $(BUILD)/synth/run.json tools/synth.tcl
+
+BOOK_SYNTH_UNITS := u_reset_sync u_intake u_orders u_levels u_publish u_config
+BOOK_SYNTH_RUN = SYNTH_TOP=$(BOOK_TOP) SYNTH_RTL_F=$(BOOK_RTL_F) SYNTH_SDC=$(SDC_FILE) SYNTH_OUT=$(BUILD)/synth-book \
+  SYNTH_UNITS="$(BOOK_SYNTH_UNITS)" \
+  SYNTH_LIBS="$(WC_LIB_FILES) $(MACRO_LIB_FILES)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
+  SYNTH_THREADS=$(THREADS) $(GATESYN) --run-record $(BUILD)/synth-book/run.json tools/synth.tcl
 
 # Check that the team's tools are on PATH, since no package installs them
 .PHONY: tools-check
