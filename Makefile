@@ -19,11 +19,24 @@ TOKENS_SOURCES := rtl/tmq_pkg.sv rtl/tmq_ram_pkg.sv rtl/tmq_ram_1r1w.sv -f $(MAC
 REPLAY_TB_TOP := tmq_decision_replay_tb
 REPLAY_SOURCES := rtl/tmq_pkg.sv rtl/tmq_decision_replay.sv dv/unit/tmq_decision_replay_tb.sv
 
-# Unit testbenches, each top with its sources
-UNIT_TOPS := $(RECIP_TB_TOP) $(TOKENS_TB_TOP) $(REPLAY_TB_TOP)
+# Order-book builder
+BOOK_RTL_F := rtl/tmq_book.f
+BOOK_TB_F := dv/book/tb.f
+BOOK_TOP := tmq_book_top
+BOOK_TB_TOP := tmq_book_tb
+BOOK_ONLY_SOURCES = $(filter-out $(shell grep -v '^//' $(RTL_F)),$(shell grep -v '^//' $(BOOK_RTL_F)))
+LEVELS_TB_TOP := tmq_book_levels_tb
+LEVELS_SOURCES := -f $(BOOK_RTL_F) -f $(MACROS_F) dv/unit/tmq_book_levels_tb.sv
+CHAIN_TB_TOP := tmq_book_chain_tb
+CHAIN_SOURCES = -f $(RTL_F) $(BOOK_ONLY_SOURCES) -f $(MACROS_F) dv/book/chain/tmq_book_chain_tb.sv
+
+# Unit testbenches, each top with its sources; the chain bench runs the builder into the engine
+UNIT_TOPS := $(RECIP_TB_TOP) $(TOKENS_TB_TOP) $(REPLAY_TB_TOP) $(LEVELS_TB_TOP) $(CHAIN_TB_TOP)
 $(RECIP_TB_TOP)_SOURCES := $(RECIP_SOURCES)
 $(TOKENS_TB_TOP)_SOURCES := $(TOKENS_SOURCES)
 $(REPLAY_TB_TOP)_SOURCES := $(REPLAY_SOURCES)
+$(LEVELS_TB_TOP)_SOURCES := $(LEVELS_SOURCES)
+$(CHAIN_TB_TOP)_SOURCES = $(CHAIN_SOURCES)
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -52,11 +65,14 @@ include tools/pnr.mk
 PNR_UNITS ?= tmq_recip tmq_fairvalue tmq_constraint tmq_inventory tmq_ingress tmq_config tmq_decision
 -include $(if $(UNIT),syn/$(UNIT).mk)
 
-.PHONY: all lint unit test elab synth coverage formal mutants pnr pnr-unit gl clean
+.PHONY: all lint lint-engine lint-book unit test test-engine test-book elab elab-engine elab-book \
+  synth synth-book coverage formal mutants pnr pnr-unit gl clean
 
 all: lint test elab
 
-lint:
+lint: lint-engine lint-book
+
+lint-engine:
 	@echo "lint: $(TOP)"
 	$(VERILATOR_LINT) --top-module $(TOP) -f $(RTL_F) -f $(MACROS_F)
 	$(SLANG_LINT) --top $(TOP) -f $(RTL_F) -f $(MACROS_F)
@@ -72,7 +88,19 @@ lint:
 	@echo "lint: $(TB_TOP)"
 	$(VERILATOR_LINT) --top-module $(TB_TOP) -f $(RTL_F) -f $(MACROS_F) -f $(TB_F)
 	$(SLANG_LINT) --top $(TB_TOP) -f $(RTL_F) -f $(MACROS_F) -f $(TB_F)
-	@echo "lint: 5 builds clean"
+	@echo "lint: 5 engine builds clean"
+
+lint-book:
+	@echo "lint: $(BOOK_TOP)"
+	$(VERILATOR_LINT) --top-module $(BOOK_TOP) -f $(BOOK_RTL_F) -f $(MACROS_F)
+	$(SLANG_LINT) --top $(BOOK_TOP) -f $(BOOK_RTL_F) -f $(MACROS_F)
+	@echo "lint: $(LEVELS_TB_TOP)"
+	$(VERILATOR_LINT) --top-module $(LEVELS_TB_TOP) $(LEVELS_SOURCES)
+	$(SLANG_LINT) --top $(LEVELS_TB_TOP) $(LEVELS_SOURCES)
+	@echo "lint: $(BOOK_TB_TOP)"
+	$(VERILATOR_LINT) --top-module $(BOOK_TB_TOP) -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F)
+	$(SLANG_LINT) --top $(BOOK_TB_TOP) -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F)
+	@echo "lint: 3 builder builds clean"
 
 # Run one unit testbench and add its closing line to the running sums. A bench that exits with
 # an error or prints no closing line counts one failure more.
@@ -95,21 +123,44 @@ unit:
 	  echo "test: unit benches $$unit_pass passed, $$unit_fail failed"; \
 	  [ "$$unit_fail" -eq 0 ]
 
-# Sum the unit test and the top-level list into one closing line
+# Top-level lists of the two blocks
+test-engine:
+	@mkdir -p $(BUILD)/test
+	@echo "test: engine top-level list"
+	@$(PYTHON) dv/run_tests.py 2>&1 | tee $(BUILD)/test/top.log
+
+test-book:
+	@mkdir -p $(BUILD)/test
+	@echo "test: builder top-level list"
+	@TMQ_SIM="$(BOOK_SIM)" TMQ_SIM_RANDOM_ARGS="$(BOOK_SIM_RANDOM_ARGS)" TMQ_TEST_DIR=$(BUILD)/test/book \
+	  $(PYTHON) dv/run_tests.py --list dv/book/tests.list 2>&1 | tee $(BUILD)/test/book.log
+
+# Sum the unit benches and both top-level lists into one closing line
 test:
 	@rm -f $(BUILD)/test/summary.txt
 	@$(MAKE) --no-print-directory unit || true
-	@echo "test: top-level list"
-	@$(PYTHON) dv/run_tests.py 2>&1 | tee $(BUILD)/test/top.log || true
+	@$(MAKE) --no-print-directory test-engine || true
+	@$(MAKE) --no-print-directory test-book || true
 	@read unit_pass unit_fail < $(BUILD)/test/unit.count; \
-	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/test/top.log | tail -n 1 || true); \
-	  if [ -z "$$summary" ]; then echo "test: top-level list gave no result"; summary="0 passed, 1 failed"; fi; \
-	  read top_pass _ top_fail _ <<< "$${summary//,/}"; \
-	  passed=$$((unit_pass + top_pass)); failed=$$((unit_fail + top_fail)); \
+	  passed=$$unit_pass; failed=$$unit_fail; \
+	  for log in top book; do \
+	    summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/test/$$log.log | tail -n 1 || true); \
+	    if [ -z "$$summary" ]; then echo "test: $$log list gave no result"; summary="0 passed, 1 failed"; fi; \
+	    read list_pass _ list_fail _ <<< "$${summary//,/}"; \
+	    passed=$$((passed + list_pass)); failed=$$((failed + list_fail)); \
+	  done; \
 	  echo "$$passed passed, $$failed failed" | tee $(BUILD)/test/summary.txt; \
 	  [ "$$failed" -eq 0 ]
 
-elab:
+elab: elab-engine elab-book
+
+elab-book:
+	@mkdir -p $(BUILD)/elab-book
+	@echo "elab: $(BOOK_TOP) with the chip rules, no latches"
+	$(ELAB_BOOK_RUN) 2>&1 | tee $(BUILD)/elab-book/elab.log
+	$(PYTHON) tools/hooks/run_record.py $(BUILD)/elab-book/run.json
+
+elab-engine:
 	@mkdir -p $(BUILD)/elab
 	@echo "elab: $(TOP) with the chip rules, no latches"
 	$(ELAB_RUN) 2>&1 | tee $(BUILD)/elab/elab.log
@@ -121,6 +172,13 @@ synth:
 	$(SYNTH_RUN) 2>&1 | tee $(BUILD)/synth/synth.log
 	$(PYTHON) tools/hooks/run_record.py $(BUILD)/synth/run.json
 	@echo "synth: reports in $(BUILD)/synth"
+
+synth-book:
+	@mkdir -p $(BUILD)/synth-book
+	@echo "synth: $(BOOK_TOP) at the slow corner, 575 MHz"
+	$(BOOK_SYNTH_RUN) 2>&1 | tee $(BUILD)/synth-book/synth.log
+	$(PYTHON) tools/hooks/run_record.py $(BUILD)/synth-book/run.json
+	@echo "synth: reports in $(BUILD)/synth-book"
 
 # Lay out every unit, then judge all reports together, so one failing unit does not hide the rest
 pnr:

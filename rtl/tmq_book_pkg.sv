@@ -136,14 +136,6 @@ package tmq_book_pkg;
     logic [QTY_W-1:0]          quantity;
   } level_op_t;
 
-  // Level book to publisher, valid in cycle STAGE_PUBLISH for every operation that can
-  // publish (all but the delete half of a replace), with publish set when the view changed
-  typedef struct packed {
-    logic  valid;
-    logic  publish;
-    book_t record;
-  } result_t;
-
   // Instrument status returned by a query
   typedef struct packed {
     logic [COUNT_W-1:0]  bid_count;
