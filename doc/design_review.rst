@@ -243,3 +243,70 @@ Review of the revision
      - The token RAM is read early, the refill is computed in the constraint stages, and each
        resolution forwards its new level, so the resolution stage only selects and subtracts.
      - ``tokens_hot_back_to_back``
+
+Order-book builder
+------------------
+
+The builder's plan was reviewed in the same way, by one reviewer with only the requirements and
+the plan, before its RTL was written. The plan contains each fix below. Each case has a directed
+test in the builder's top-level list (``make test-book``) that reproduces it at the ports and
+judges the records and registers by the builder's reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - B1
+     - Three operations on one instrument enter two cycles apart. The level row of the first is
+       read in cycle 6 and written in cycle 10, when the third reads it, so the one-port RAM sees
+       a read and a write in one cycle in every slot. The second operation's compare also needs
+       the first one's row, final only after its quantity add in the same cycle, so half the
+       traffic on one instrument cannot be sustained.
+     - high
+     - Both tables are read in even and written in odd cycles of each slot. The level book reads
+       in cycle 6, compares and precomputes every sum in 7, selects and shifts in 8 and writes
+       in 9, and the row it is about to write is forwarded ahead of the compares of the next
+       slot.
+     - ``book_review_b1``
+   * - B2
+     - An instrument bids 100 to 97 with last record 41. An add at 96 changes nothing in the top
+       three, then an add at 101 does. The sequence number was written as 42 with the first row
+       before the publisher found that it publishes nothing, so the second record carries 43
+       and the engine sees a gap on most traffic.
+     - high
+     - The level book compares the published view before and after an operation before its
+       write, and increments the number and publishes only when the view changed.
+     - ``book_review_b2``
+   * - B3
+     - Bid 100 and ask 102, the ask held by one order. A replace of that order at 102 with a new
+       quantity publishes the book between its halves, with no ask, a deeper ask or a degraded
+       side, and the engine may raise its bid through the live ask before the second record.
+     - high
+     - A replace publishes once. The delete half carries the view before it in the forwarded
+       row, and the add half compares the final view with that one. The replace has its own
+       latency target of 18 cycles.
+     - ``book_review_b3``
+   * - B4
+     - An instrument at output sequence 1000 with a book of 100 and 102. A clear-all that only
+       swept the level rows leaves the stored number at 0 and tells the engine nothing, so the
+       engine quotes on the old book and then drops the next 1,000 records as stale.
+     - high
+     - A clear-all injects one clear per instrument under credit. Each publishes an empty record
+       when the view changes and keeps the sequence number. A reset restarts the numbers, and the
+       specification requires a consumer that drops old numbers to be reset with the builder.
+     - ``book_review_b4``
+   * - B5
+     - The record port is stalled and the FIFO holds seven of its eight records with nothing in
+       flight. A replace is accepted, its delete half's record fills the FIFO and the add half's
+       record is lost. Or, with message ready low, a clear command takes the last free entry and
+       two records compete for it.
+     - medium
+     - A message publishes at most one record. Register commands pass the same credit check as
+       messages, and the write response of a command waits until it has entered the pipeline.
+       The FIFO proof covers both cases.
+     - ``book_review_b5``
