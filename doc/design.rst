@@ -1,6 +1,13 @@
 Tamarack-MMQG design
 ====================
 
+Tamarack-MMQG holds two blocks, the quote engine and the order-book builder, each with its own
+top and file list. This document describes how the RTL of each produces the behavior that the
+interface specification gives at its ports.
+
+Quote engine
+------------
+
 The engine is one fixed-latency pipeline on one clock (575 MHz, 1.739 ns). Every book update is
 accepted in one cycle, passes every stage exactly once and in arrival order, and leaves its
 requests in the output register at the end of cycle 22, so the first request beat of an update is
@@ -14,7 +21,7 @@ You can read this document beside the interface specification, which gives the b
 ports. This document describes how the RTL produces it.
 
 Units
------
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -57,7 +64,7 @@ Every unit reads its configuration slice through a read port of ``tmq_config`` w
 sampled by the ingress in stage 1, so one update reads one record in every unit.
 
 Pipeline
---------
+~~~~~~~~
 
 Stage *k* is the logic between the registers at the end of cycles *k* - 1 and *k*, with cycle 0
 the entry cycle (the book handshake, or the injection of a replay). Each stage holds at most one
@@ -172,7 +179,7 @@ estimates are those of the unit sections below.
 
 
 Ingress and instrument state
-----------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The ingress takes one book update per cycle and never stalls. Each update is registered at its
 handshake, looks up the sequence state of its instrument, and leaves the unit twice: as ``upd_o``
@@ -193,7 +200,7 @@ instrument. Otherwise it is stale. A replay never writes the sequence RAM or the
 is never flagged as a gap.
 
 Pipeline
-~~~~~~~~
+^^^^^^^^
 
 The delay estimates are for the slow corner, from logic depth. The synthesis figures of the unit
 are given in `Synthesis`_.
@@ -254,7 +261,7 @@ low. The instrument compare for *u* - 2 is made in stage 1 so that only an AND g
 of the stage 2 subtractor.
 
 Book store and replays
-~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^
 
 ``tmq_ingress_replay`` keeps the book store and the prefetch register. The book store holds, for
 every instrument, a seen bit, the sequence number and the six levels of the latest book update
@@ -294,7 +301,7 @@ exactly that case, because the replay's sequence number then differs from the la
 one.
 
 Reports to the decision unit
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -316,7 +323,7 @@ Reports to the decision unit
      - Replay mark, carried with the update to the decision unit
 
 Initialization
-~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^
 
 After reset is released, ``init_active_o`` stays high for 2,048 cycles while ``init_index_o``
 counts from 0 to 2,047. The ingress zeroes the sequence RAM and the book store at the indices
@@ -324,7 +331,7 @@ below the instrument count. ``book_ready_o`` is low during reset and during the 
 in the first cycle in which ``init_active_o`` is low.
 
 Events
-~~~~~~
+^^^^^^
 
 ``events_o.accepted`` is 1 in every cycle with a book handshake and ``events_o.replays`` in every
 cycle with an injection. ``events_o.gap`` and ``events_o.replay_dropped`` are 1 in stage 3 of a
@@ -332,7 +339,7 @@ book update flagged as a gap and of a dropped replay. All four are combinational
 register ``events_o`` before summing it into the counters. Every other field is zero.
 
 RAM wrappers
-~~~~~~~~~~~~
+^^^^^^^^^^^^
 
 ``tmq_ram_1r1w`` and ``tmq_ram_1rw`` keep arrays of up to 4,096 bits in flops. Larger arrays are
 tiled from the platform macros: the wrapper picks the macro that needs the fewest tiles (and the
@@ -419,7 +426,7 @@ waste little of the 39-bit macro width (273 bits for 260, exactly 390 for 390), 
 
 
 Fair value and reciprocal
--------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The fair value unit (``tmq_fairvalue``) turns the level-1 prices and the three
 levels of quantity of every update into an offset from the best bid, in Q32.16.
@@ -437,7 +444,7 @@ sequence verdict joins the update context in stage 4, the first stage that
 can see ``verdict_t``.
 
 Stages
-~~~~~~
+^^^^^^
 
 The delays are the arrival times of the worst path into each stage's
 registers at the slow corner, from a synthesis of the two units alone for a
@@ -465,7 +472,7 @@ Stages 6 and 7 of the fair value unit only carry X and the context while the
 reciprocal finishes.
 
 Normalization
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 The leading-zero count is the module ``tmq_lzc``, a binary tree over the
 operand padded to a power of two with a single one below it, so a zero operand
@@ -475,7 +482,7 @@ exceeds the denominator, so the top 17 bits of the shifted numerator (n17)
 are the weight N/D scaled by the normalized denominator.
 
 Clamp
-~~~~~
+^^^^^
 
 The offset is ``min(S << 16, (S * n17 * R) >> 16)``. Comparing the 50-bit
 product with ``S << 16`` would need another wide adder after the last
@@ -486,7 +493,7 @@ minimum is the product. The two forms agree for every S, including S = 0, so
 stage 9 only selects.
 
 Coefficient fit
-~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^
 
 ``scripts/gen_recip_coeff.py`` fits each of the 16 segments with a discrete
 Remez exchange over the 4,096 values of d, in exact rational arithmetic
@@ -518,7 +525,7 @@ in c1 and 1 in c2, because the thesis rounds the first multiply-add to 16 bits
 and this datapath keeps it whole, which moves the best neighbour.
 
 Measured error
-~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^
 
 The exhaustive sweep (``dv/unit/tmq_recip_tb.sv``) checks all 65,536 operands
 with integers, in the simulator and in Verilator, and finds no operand over
@@ -538,7 +545,7 @@ Segment  Worst LSB  Segment  Worst LSB  Segment  Worst LSB  Segment  Worst LSB
 
 
 Inventory and skew
-------------------
+~~~~~~~~~~~~~~~~~~
 
 The inventory unit owns the positions. Fills and position commands share one fill path that
 does a read-modify-write of position RAM A, one operation per cycle, and writes the same value
@@ -548,7 +555,7 @@ and are zeroed by the initialization sweep. ``fill_ready_o`` is low in reset, du
 and in the cycle after it, and in every cycle that carries a position command.
 
 Fill path
-~~~~~~~~~
+^^^^^^^^^
 
 A fill handshaked in cycle *f* moves through the fill path as follows.
 
@@ -594,7 +601,7 @@ cycle, so a waiting fill is taken in *c* + 1 or later. A load writes its value a
 before *c* and none after it.
 
 Snapshot
-~~~~~~~~
+^^^^^^^^
 
 The pipeline reads RAM B in stage 2 (cycle *u* + 2) at the address from ``upd_i``. A fill
 handshaked in cycle *f* writes at the end of *f* + 1, so the read sees every fill with
@@ -605,7 +612,7 @@ that this relies on the read-old-data behavior of the wrapper. A RAM that forwar
 data would add the fill of *u* + 1. Position loads follow the same rule as fills.
 
 Pipeline
-~~~~~~~~
+^^^^^^^^
 
 Stage *k* runs in cycle *u* + *k*. The 32 x 32 products are split into four 16 x 16 partial
 products (17 bits where a signed or 33-bit operand needs it) in one stage and summed in the
@@ -660,7 +667,7 @@ it is not negative. The quotient times lot product never exceeds the size, so it
 partial product is left out.
 
 Tick and constraint
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 The constraint unit reads its slice in stage 12, because the update's bank and instrument first
 reach it in ``inv_i``. Band selection therefore moves to stage 13, and the exact correction is
@@ -711,7 +718,7 @@ in the layout estimate of synthesis, with the latest paths in stage 14 (constrai
 (inventory), both partial-product stages.
 
 Proof
-~~~~~
+^^^^^
 
 The SymbiYosys harness of the constraint unit holds one valid record for the whole run (ticks
 at least 1, tick_m = floor(2^B / tick), increasing edges on the ticks of both neighboring bands)
@@ -746,7 +753,7 @@ At 8 bits the base case did not finish within 5 minutes, so no wider proof was r
 
 
 Quote decision and throttle
----------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The unit takes the constrained quote of every update at the end of cycle 18 and decides each of
 its two sides at the resolution in cycle 21. Each of the 2,048 sides is tracked on its own, with
@@ -759,7 +766,7 @@ interface specification (section Resolution). Stages 19 and 20 compare the desir
 with every value that the resolution could pick, so stage 21 selects among finished compares.
 
 Modules
-~~~~~~~
+^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -794,7 +801,7 @@ Modules
      - Replay bits, replay scanner and pick handshake, starvation epoch and starved marks
 
 Storage
-~~~~~~~
+^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -854,7 +861,7 @@ issued in that cycle finds its data there. An accepted new or replace flips the 
 ack path never writes quote data.
 
 Stages
-~~~~~~
+^^^^^^
 
 The timing figures come from the unit synthesized alone at the slow corner against 575 MHz
 (``make synth TOP=tmq_decision THREADS=4 BUILD=build/synth_decision``). Each is the latest
@@ -981,7 +988,7 @@ resolution only selects among them. The written value is also the base of a reso
 same instrument in the next cycle, which needs no compare.
 
 Resolution
-~~~~~~~~~~
+^^^^^^^^^^
 
 The resolution writes the state of up to five sides in one cycle, each as a whole side: the
 ack's side, the bid, the ask, the scanner's candidate and a withdrawn side, in that order. A
@@ -1029,7 +1036,7 @@ the output stage (queue count, a single entry queued in the cycle before, and th
 aged 16 cycles), so the ask's budget adds only the bid's issue bit.
 
 Replay bits and the replay scanner
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 ``tmq_decision_replay`` keeps one replay bit per instrument. The sets of a cycle come from the fill
 event of *f* + 1 registered once, the decision, the ack path and the withdrawal of the resolution,
@@ -1058,7 +1065,7 @@ instrument. A mark that a tick sets in the cycle of that read therefore reaches 
 late, and the scanner cancels such a side on a later visit.
 
 Owed-cancel scanner
-~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^
 
 ``tmq_decision_scanner`` walks the 32 chunks of 64 sides in order. At the start of a visit it
 takes the chunk's owed sides from ``tmq_decision_sides``: live, not in flight, and owed, or under
@@ -1072,7 +1079,7 @@ The scanner also counts sweeps for the kill. After the kill takes effect, the fi
 chunk 0 begins a sweep and the next one ends it.
 
 Kill
-~~~~
+^^^^
 
 The kill acts lazily, because no path can rewrite 2,048 sides in one cycle. The KILL register
 bit is registered once in the unit, so the kill is in effect from *k* + 2 for a write in *k*, and
@@ -1098,7 +1105,7 @@ back. Nothing can become busy again while the kill is in effect and every side i
 delay only lengthens the drain.
 
 Keeping the resolution short
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 - The move compares are finished in stage 20 for both entries and the previous update, and the
   ack's pointer only selects among them.
@@ -1113,7 +1120,7 @@ Keeping the resolution short
 - The outcome events are registered before they leave the unit.
 
 Proof
-~~~~~
+^^^^^
 
 The SymbiYosys harness of the decision unit (``formal/decision``) instantiates ``tmq_decision``
 through ``CFG`` at 2 instruments (4 sides) for ``prove`` and ``cover``, and at 4 instruments
@@ -1220,7 +1227,7 @@ against copies of the RTL with one fault each.
        candidates. The full proof does not close with this fault.
 
 Configuration and commit
-------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 The configuration unit (``tmq_config``) holds the registers behind the AXI4-Lite
 port, the staging window, the derivation engine, the five configuration slice
@@ -1249,7 +1256,7 @@ level and six submodules.
      - Event counters
 
 Register access
-~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^
 
 The port accepts one write at a time. When AWVALID and WVALID are both high and
 no write response is waiting, AWREADY and WREADY are raised together in the
@@ -1268,7 +1275,7 @@ and reads of write-only registers return zero. Address bits 1 and 0 are
 ignored, so every access is to a whole word.
 
 Stage command
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 A STAGE write copies the staging window into the derivation engine, so you can
 rewrite the window while the command runs. The response is OKAY when the
@@ -1348,7 +1355,7 @@ A four-band record therefore takes 485 cycles. STATUS busy is set from the
 cycle after the handshake until the staged bit is set or the error is visible.
 
 Commit and write guard
-~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^
 
 A COMMIT handshake in cycle c changes bank select, the staged bits and the
 generation at the end of cycle c+1. An update accepted in cycle c samples the
@@ -1364,7 +1371,7 @@ practice. The hold is kept so that the guard does not depend on the derivation
 length.
 
 Refusals
-~~~~~~~~
+^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -1393,7 +1400,7 @@ of range sets both error bits. A new error wins over a write-one-to-clear of
 the same bit in the same cycle.
 
 Position commands
-~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^
 
 An accepted POS_LOAD or POS_READ in cycle p drives ``pos_cmd_valid_o`` for
 exactly cycle p+1, with the instrument and the POS_VALUE register as it was in
@@ -1404,7 +1411,7 @@ written to POS_VALUE and sets STATUS pos valid at the end of that cycle. It
 wins over a register write to POS_VALUE in the same cycle.
 
 Counters
-~~~~~~~~
+^^^^^^^^
 
 ``events_i`` is registered before it is summed, so events of cycle e are
 visible to a read handshake in cycle e+2 or later. A CONTROL write with bit 0
@@ -1412,7 +1419,7 @@ set zeroes every counter at the end of its handshake cycle, and the events of
 the cycle before the handshake are dropped.
 
 Slice store
-~~~~~~~~~~~
+^^^^^^^^^^^
 
 Each slice is kept 2,048 deep with address {bank, instrument}, in two copies of
 ``tmq_ram_1rw``. A stage write goes to the inactive bank entry of its
@@ -1450,7 +1457,7 @@ written in the cycle after ``init_active_i`` falls. No update can read a slice
 before the cycle after that.
 
 Synthesis
----------
+~~~~~~~~~
 
 ``make synth`` synthesizes the full-size design for the ASAP7 slow corner (RVT, SS) at 575 MHz
 with the RAM macros, from ``syn/tmq.sdc``. It builds for speed against the clock, because the
