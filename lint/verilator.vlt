@@ -6,6 +6,11 @@
 lint_off -rule ASCRANGE -file "*rtl/tmq_pkg.sv"
 lint_off -rule ASCRANGE -file "*rtl/tmq_book_pkg.sv"
 
+// The builder's records name their fields after the feed (reference, delete), which only
+// clash with C++ words, and Verilator renames them in its generated code
+lint_off -rule SYMRSVDWORD -file "*rtl/tmq_book_*.sv" -match "*'reference'*"
+lint_off -rule SYMRSVDWORD -file "*rtl/tmq_book_pkg.sv" -match "*'delete'*"
+
 // The last synchronizer flop drives the engine's asynchronous resets, and the first feeds it as data
 lint_off -rule SYNCASYNCNET -file "*rtl/tmq_reset_sync.sv"
 
