@@ -6,6 +6,10 @@
 lint_off -rule ASCRANGE -file "*rtl/tmq_pkg.sv"
 lint_off -rule ASCRANGE -file "*rtl/tmq_book_pkg.sv"
 
+// The builder's record fields are named after the message kinds, and Verilator renames
+// fields that clash with C++ words in its own output
+lint_off -rule SYMRSVDWORD -file "*rtl/tmq_book_pkg.sv"
+
 // The last synchronizer flop drives the engine's asynchronous resets, and the first feeds it as data
 lint_off -rule SYNCASYNCNET -file "*rtl/tmq_reset_sync.sv"
 
