@@ -17,6 +17,10 @@ lint_off -rule SYNCASYNCNET -file "*rtl/tmq_reset_sync.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/tmq_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/tmq_book_pkg.sv"
 
+// The builder's register slave ignores protection and strobes, since every write is a full word
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tmq_book_config.sv" -match "*'s_axi_*prot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tmq_book_config.sv" -match "*'s_axi_wstrb'*"
+
 // Testbench monitors keep their own bookkeeping with blocking assignments at the clock edge,
 // and no design logic reads those variables
 lint_off -rule BLKSEQ -file "*dv/*"
