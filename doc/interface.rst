@@ -1843,8 +1843,10 @@ quantity is its aggregate quantity, saturated to 2^32 - 1.
 Feed sequence and message checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every accepted message goes through the checks below in this order. The first that applies
-decides its fate, and the message moves exactly one of the counters named.
+Every accepted message goes through the checks below in this order. The first check that
+drops a message decides its fate, and a dropped message moves exactly one of the counters named.
+A message that enters the pipeline moves the counter of its kind, and GAP as well when its
+sequence number leaves a gap.
 
 1. Sequence. The builder keeps the feed sequence number of the last message that passed this
    check. Let diff be ``feed_seq`` minus that number, modulo 2^32, read as a signed 32-bit
