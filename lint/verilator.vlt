@@ -46,3 +46,6 @@ coverage_off -file "*rtl/tmq_inventory.sv" -lines 226-231
 // the token buckets runs a 16-bit time, whose long idle periods take this path.
 coverage_off -file "*rtl/tmq_decision_tokens.sv" -lines 277-279
 coverage_off -file "*rtl/tmq_decision_tokens.sv" -lines 294
+
+// The builder package names message fields after their protocol, two of which are C++ words
+lint_off -rule SYMRSVDWORD -file "*rtl/tmq_book_pkg.sv"
