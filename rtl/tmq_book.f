@@ -6,6 +6,8 @@ rtl/tmq_ram_1r1w.sv
 rtl/tmq_reset_sync.sv
 rtl/tmq_book_intake.sv
 rtl/tmq_book_orders.sv
+rtl/tmq_book_levels_scan.sv
+rtl/tmq_book_levels_shift.sv
 rtl/tmq_book_levels.sv
 rtl/tmq_book_publish.sv
 rtl/tmq_book_config.sv
