@@ -178,7 +178,7 @@ module tmq_book_levels
   // Cycle 8
   logic                                       valid_c8;
   // verilator lint_off UNUSEDSIGNAL
-  // The valid bit, order delta and add-half flag of the operation are used by cycle 8.
+  // The valid bit, order delta and add-half flag are spent by cycle 7.
   level_op_t                                  op_c8;
   // verilator lint_on UNUSEDSIGNAL
   logic                                       increase_c8;
@@ -311,6 +311,7 @@ module tmq_book_levels
   assign side_c7 = row_c7.side[op_c7.side];
   assign other_c7 = side_e'(~op_c7.side);
 
+  // Take a zero quantity as no change, so that no empty level or stray bound is stored
   assign increase_c7 = (op_c7.kind == LEVEL_INCREASE) && (op_c7.quantity != '0);
   assign decrease_c7 = (op_c7.kind == LEVEL_DECREASE) && (op_c7.quantity != '0);
   assign clear_c7 = op_c7.kind == LEVEL_CLEAR;

@@ -90,7 +90,7 @@ module tmq_book_levels_shift
     logic [PRICE_W-1:0] next_price;
     logic [  AGG_W-1:0] next_quantity;
 
-    // Neighbours, empty past the last level
+    // Adjacent levels, empty past either end
     if (level == 0) begin : g_first
       assign front          = 1'b1;
       assign prior_price    = '0;

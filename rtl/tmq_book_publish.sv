@@ -40,8 +40,7 @@ module tmq_book_publish
   logic               bypass;
   logic               push;
 
-  // Records arrive in cycle 10, and the output register takes one straight away when the
-  // FIFO is empty
+  // Take a record straight into the output register when the FIFO is empty
   assign write   = result_valid_i && result_publish_i;
   assign leave   = book_valid_o && book_ready_i;
   assign advance = !book_valid_o || book_ready_i;
