@@ -1844,9 +1844,9 @@ Feed sequence and message checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every accepted message goes through the checks below in this order. The first check that
-drops a message decides its fate, and a dropped message moves exactly one of the counters named.
-A message that enters the pipeline moves the counter of its kind, and GAP as well when its
-sequence number leaves a gap.
+drops a message decides its fate. A message moves exactly one counter of STALE, DROP_KIND,
+DROP_RANGE, DROP_ZERO and the kind counters ADD to CLEAR, and a message whose sequence number
+leaves a gap moves GAP as well, whether it is dropped later or enters the pipeline.
 
 1. Sequence. The builder keeps the feed sequence number of the last message that passed this
    check. Let diff be ``feed_seq`` minus that number, modulo 2^32, read as a signed 32-bit
