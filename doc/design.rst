@@ -1519,3 +1519,213 @@ meets the clock with the latest path elsewhere.
    * - configuration
      - fair-value slice read register
      - +41 ps
+
+Order-book builder
+------------------
+
+The builder is one fixed-latency pipeline on the same 575 MHz clock as the engine. Its two large
+tables, the order sets and the level rows, are one-port RAMs, so the pipeline works in slots of
+two cycles. Every operation reads each table in an even cycle of its own timeline and writes it
+in an odd one, and the row that an operation is about to write is forwarded into the first
+compute stage of the operation in the next slot. A message enters in the first cycle of a slot,
+an operation of a register command enters the same way, and a replace takes two slots. The
+record of an operation is published in cycle 10 and is valid on ``book_o`` in cycle 11 when the
+record FIFO is empty and the port is ready, against the limit of 16 cycles (18 for a replace,
+whose add half enters two cycles after the handshake).
+
+Builder units
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Unit
+     - Module
+     - Function
+   * - Intake
+     - ``tmq_book_intake``
+     - Slot phase, feed sequence check, decode, set hash, replace split, command entry, credit
+   * - Order table
+     - ``tmq_book_orders``
+     - Set read, way and stash compares, epochs, allocation, reduce and removal, write back
+   * - Level book
+     - ``tmq_book_levels``, ``tmq_book_levels_scan``, ``tmq_book_levels_shift``
+     - Level row read-modify-write, ranked and unranked rule, view compare, sequence number
+   * - Publisher
+     - ``tmq_book_publish``
+     - Record FIFO and output register, free count and retire pulse for the credit
+   * - Configuration
+     - ``tmq_book_config``
+     - AXI4-Lite slave, registers, counters, commands
+   * - Top
+     - ``tmq_book_top``
+     - Reset synchronizer and the five units
+
+Builder pipeline
+~~~~~~~~~~~~~~~~
+
+Cycles count from the first cycle of the operation's slot, which is the handshake cycle of a
+message.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Cycle
+     - Unit
+     - Work
+   * - 0
+     - intake
+     - Handshake, message or command operation registered
+   * - 1
+     - intake
+     - Sequence check, kind, instrument and quantity checks, XOR fold of the reference,
+       operation formed, credit count raised
+   * - 2
+     - order table
+     - Set read address from the operation, operation registered, its set compared with the set
+       of the operation one slot ahead
+   * - 3
+     - order table
+     - Forward mux ahead of everything, reference compare of every way, epoch lookup of every
+       way's instrument, stash compare and lowest free stash entry
+   * - 4
+     - order table
+     - Live ways, hit, lowest free way, reduce of every candidate in parallel, new row; stash,
+       epoch and replace hand-over updated at the end of the cycle
+   * - 5
+     - order table
+     - Set write when a way changed, level operation and events formed
+   * - 6
+     - level book
+     - Row read address from the level operation, forward hit against the operation in its
+       cycle 8
+   * - 7
+     - level book
+     - Forward mux, side select, price compares and every sum the operation can need, view
+       before, matches of every candidate view position against it, sequence number plus one
+   * - 8
+     - level book
+     - Case select, shift of each level by one mux, count, unranked quantity and bound, view
+       changed, publish decision
+   * - 9
+     - level book
+     - Row write, record and query status formed from the written row
+   * - 10
+     - publisher
+     - Result in, record into the output register or the FIFO
+   * - 11
+     - publisher
+     - Record valid on ``book_o``, retire pulse and free count to the intake
+
+Builder storage
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 20 36
+
+   * - Store
+     - Shape at the default size
+     - Kind
+     - Contents
+   * - Order sets
+     - 4,096 x 624 bits
+     - 32 ``fakeram7_2048x39``
+     - Four ways of valid, reference, instrument, side, price, remaining quantity and epoch
+   * - Level rows
+     - 1,024 x 2,779 bits
+     - 44 ``fakeram7_256x256``
+     - Both sides (16 levels of 32-bit price and 48-bit quantity, ranked count, unranked
+       quantity, bound), inexact, live order count, output sequence number
+   * - Epochs
+     - 1,024 x 16 bits
+     - flops
+     - Current epoch of every instrument
+   * - Stash
+     - 16 entries
+     - flops
+     - Valid, reference, instrument, side, price, remaining quantity
+   * - Record FIFO
+     - 8 x 448 bits
+     - flops
+     - Records waiting for the port, the output register included
+
+At small sizes (for the proofs) the RAM wrapper keeps both tables in flops.
+
+Intake
+~~~~~~
+
+A phase flop that toggles every cycle from reset marks the first cycle of each slot, and
+``msg_ready_o`` can be high only there. A message is registered at its handshake. In cycle 1 the
+intake checks the feed sequence, decodes the kind, checks the instrument and the quantity and
+folds the reference into its set, and the operation reaches the order table in cycle 2. The
+sequence check keeps the last number and the last number plus one in registers, so only the sign
+bit of the subtraction is on the path. A replace sends its delete half and holds the message for
+one more slot, in which the add half leaves with the new reference and its set, and the port
+stays closed in that slot. A waiting register command takes the next open slot ahead of any
+message, and a clear-all issues one clear per slot in instrument order.
+
+An operation enters only while the record FIFO has more free entries than operations in flight.
+The in-flight count rises when an operation leaves cycle 1, once for a replace, and falls with
+each retire pulse of the publisher. The publisher counts a record in its free count from the
+cycle of that record's retire pulse, so the two never disagree by one, and a dropped message
+uses no credit.
+
+Order table
+~~~~~~~~~~~
+
+An operation reads its set in cycle 2. In cycle 3 it compares the reference with every way and
+every stash entry and looks up the current epoch of each way's instrument, and in cycle 4 it
+decides which ways are live, finds the hit and the lowest free way and builds the new row. It
+writes the row in cycle 5, only when a way changed, and sends its level operation in cycle 6.
+The next operation reads its set before this write lands, so the row being written is
+registered and passed into the next operation's cycle 3 when the sets match. The set compare is
+done a cycle early, so the forward select needs only the write enable.
+
+A clear adds one to its instrument's epoch and invalidates its stash entries at the end of its
+cycle 4, in time for the next operation's cycle 3, so no epoch forwarding is needed. Every order
+of the instrument stops being live at once, because a way is live only while its epoch equals
+its instrument's current epoch, and ways that are valid but no longer live are written back
+invalid whenever their set is written. The add half of a replace takes the instrument and side
+of the order that its delete half removed, handed over in a register between the two slots.
+
+Level book
+~~~~~~~~~~
+
+An operation reads its instrument's row in cycle 6 and writes it back in cycle 9. The row being
+written is forwarded, compared by instrument, into cycle 7 of the next slot's operation, where
+the forward mux is the first thing after the RAM. In cycle 7 the unit compares the price with
+every ranked level of the side, works out every sum the operation can need (each level plus and
+minus the quantity, the unranked quantity plus and minus it, plus the worst level) with their
+equal and short flags, and compares each level that can move into the top three with the view
+before, so that cycle 8 only selects. In cycle 8 one mux per level shifts the side, and the unit
+updates the count, the unranked quantity and the bound, decides whether the view changed and
+takes the next sequence number. Levels past the ranked count are kept at zero, so the view is a
+direct slice of the row.
+
+The delete half of a replace writes its row but gives no result, and it passes its view before
+to the add half beside the forwarded row. The add half then compares its final view with that
+one, so a replace publishes at most once.
+
+Publisher
+~~~~~~~~~
+
+The publisher holds up to eight records, counting the one in the output register. A record that
+arrives in cycle 10 with the FIFO empty goes straight into the output register and is valid in
+cycle 11. Valid and the data are held until the handshake, and records leave in the order in
+which they were published.
+
+Builder configuration
+~~~~~~~~~~~~~~~~~~~~~
+
+The AXI4-Lite slave handles one write and one read at a time. It raises ``awready`` and
+``wready`` together one cycle after it sees both valids and registers the address and data in
+that cycle, so a write is decoded from flops. A read registers its address at the handshake and
+its data one cycle later, which gives the counter multiplexer a cycle of its own. A command is
+held on the intake's command port until its last operation has entered, and its write response
+follows, or for a query follows the level book's result, which loads the query registers in the
+same cycle. The unit keeps its own copy of the slot phase, so STATUS bit 0 rises in the cycle in
+which ``msg_ready_o`` first rises. Event pulses from the four units are registered once and then
+drive the counters, the sticky ERROR bits and the LIVE count, whose peak follows it by one cycle.
