@@ -641,6 +641,22 @@ module tmq_book_levels
   ))
   else $error("tmq_book_levels: unranked bound out of step with the unranked quantity");
 
+  // The next slot on the same instrument sees the row written before it
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    valid_c8 ##2 valid_c8 && (op_c8.instrument == $past(
+      op_c8.instrument, 2
+  )) |-> row_c8 == $past(
+      row_next_c8, 2
+  ))
+  else $error("tmq_book_levels: level row not forwarded to the next slot");
+
+  // The add half of a replace compares with the view before its delete half
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    valid_c8 && op_c8.replace_first ##2 valid_c8 |-> view_before_c8 == $past(
+      view_before_c8, 2
+  ))
+  else $error("tmq_book_levels: replace add half lost the view before its delete half");
+
   // Every operation but the delete half of a replace gives a result
   assert property (@(posedge clk) disable iff (!rst_ni)
     level_op_i.valid && !level_op_i.replace_first |-> ##4 result_valid_o)

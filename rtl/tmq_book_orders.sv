@@ -604,6 +604,16 @@ module tmq_book_orders
   ))
   else $error("tmq_book_orders: stash hit more than once");
 
+  // The next slot on the same set sees the row written before it
+  assert property (@(posedge clk) disable iff (!rst_ni) row_changed ##2 valid_s4 && table_kind(
+      op_s4.kind
+  ) && (SET_BITS'(op_s4.set) == $past(
+      SET_BITS'(op_s4.set), 2
+  )) |-> row_s4 == $past(
+      row_next, 2
+  ))
+  else $error("tmq_book_orders: set row not forwarded to the next slot");
+
   // One level operation per operation, four cycles later
   assert property (@(posedge clk) disable iff (!rst_ni) op_i.valid |-> ##4 level_op_o.valid)
   else $error("tmq_book_orders: operation without its level operation");
