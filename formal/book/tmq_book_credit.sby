@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 12
 cover: mode cover
-cover: depth 32
+cover: depth 44
 
 [engines]
 prove: smtbmc bitwuzla

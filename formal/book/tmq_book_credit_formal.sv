@@ -262,18 +262,36 @@ module tmq_book_credit_formal
     end
   end
 
-  // Reach both overflow cases
+  // Mark a replace taken with 7 of 8 entries held, and a clear command taking the last entry
+  // while a message waits, until the next record is written
+  logic last_replace;
+  logic last_command;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      last_replace <= 1'b0;
+      last_command <= 1'b0;
+    end else begin
+      if (write) begin
+        last_replace <= 1'b0;
+        last_command <= 1'b0;
+      end
+      if (msg_valid_in && msg_ready && msg_in.kind == KIND_REPLACE && free == CREDIT_W'(1)
+          && in_flight == '0) begin
+        last_replace <= 1'b1;
+      end
+      if (cmd_take && cmd_in.kind == CMD_CLEAR && msg_valid_in && !msg_ready
+          && free == CREDIT_W'(1) && in_flight == '0) begin
+        last_command <= 1'b1;
+      end
+    end
+  end
+
+  // Reach both overflow cases, each record taking the last entry
   always_comb begin
     if (running) begin
-      // A replace taken with 7 of 8 entries held
-      cover (msg_valid_in && msg_ready && msg_in.kind == KIND_REPLACE && free == CREDIT_W'(1)
-             && in_flight == '0 && !book_ready_in);
-
-      // A clear command taking the last entry while a message waits
-      cover (cmd_take && cmd_in.kind == CMD_CLEAR && msg_valid_in && !msg_ready
-             && free == CREDIT_W'(1) && in_flight == '0);
-
-      // The FIFO full
+      cover (last_replace && write && free == CREDIT_W'(1) && !book_ready_in);
+      cover (last_command && write && free == CREDIT_W'(1) && msg_valid_in && !msg_ready);
       cover (free == '0 && stored == CREDIT_W'(FIFO_DEPTH - 1));
     end
   end
