@@ -607,6 +607,10 @@ module tmq_book_tb;
     end
 
   `include "tmq_book_tests_basic.svh"
+  `include "tmq_book_tests_errors.svh"
+  `include "tmq_book_tests_levels.svh"
+  `include "tmq_book_tests_commands.svh"
+  `include "tmq_book_tests_review.svh"
 
   `undef BOOK_TEST
 
