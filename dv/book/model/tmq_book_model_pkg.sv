@@ -548,9 +548,11 @@ package tmq_book_model_pkg;
     function void message(msg_t msg);
       int          diff;
       int unsigned kind;
+      bit          gap;
       kind = int'(msg.kind);
 
       // Sequence check
+      gap = 1'b0;
       if (seq_seen) begin
         diff = int'(msg.feed_seq - last_seq);
         if (diff <= 0) begin
@@ -559,10 +561,7 @@ package tmq_book_model_pkg;
           outcome = OUTCOME_STALE;
           return;
         end
-        if (diff >= 2) begin
-          count(COUNT_GAP);
-          flag(ERROR_GAP);
-        end
+        gap = diff >= 2;
       end
       seq_seen = 1'b1;
       last_seq = msg.feed_seq;
@@ -586,6 +585,12 @@ package tmq_book_model_pkg;
         flag(ERROR_DROP);
         outcome = OUTCOME_DROP_ZERO;
         return;
+      end
+
+      // A gap counts only for a message that goes on into the pipeline
+      if (gap) begin
+        count(COUNT_GAP);
+        flag(ERROR_GAP);
       end
 
       case (msg.kind)
