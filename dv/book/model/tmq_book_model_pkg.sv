@@ -349,7 +349,7 @@ package tmq_book_model_pkg;
       inexact = new[cfg.instruments];
       seq_num = new[cfg.instruments];
       for (int i = 0; i < int'(2 * cfg.instruments); i++) begin
-        true_sides[i] = new(i[0]);
+        true_sides[i] = new(i % 2 == 1);
       end
       self_errors = 0;
       reset();

@@ -206,7 +206,12 @@ module tmq_book_tb;
   longint      records_checked = 0;
   int          worst_latency = -1;
   int          worst_replace_latency = -1;
+  int          best_latency = 1000000;
+  int          best_replace_latency = 1000000;
   int          latency_samples = 0;
+
+  // Addresses taken without their response yet
+  int          reads_open = 0;
 
   // Report an error
   function automatic void fail(string message);
@@ -233,6 +238,7 @@ module tmq_book_tb;
     clear_all_cycle = -100000;
     ready_late_reported = 1'b0;
     book_valid_since = -1;
+    reads_open = 0;
   endfunction
 
   always @(negedge rst_ni) reset_scoreboard();
@@ -281,8 +287,10 @@ module tmq_book_tb;
         latency_samples++;
         if (want.replace) begin
           if (latency > worst_replace_latency) worst_replace_latency = latency;
-        end else if (latency > worst_latency) begin
-          worst_latency = latency;
+          if (latency < best_replace_latency) best_replace_latency = latency;
+        end else begin
+          if (latency > worst_latency) worst_latency = latency;
+          if (latency < best_latency) best_latency = latency;
         end
       end
     end
@@ -347,8 +355,14 @@ module tmq_book_tb;
         end
         model.write(awaddr, wdata);
       end
+      if (bvalid && writes_open.size() == 0) fail("bvalid_o with no write taken");
       if (bvalid && bready) write_response(bresp);
       apply_entries();
+
+      // A read's data follows its address handshake
+      if (rvalid && reads_open == 0) fail("rvalid_o with no read address taken");
+      if (arvalid && arready) reads_open++;
+      if (rvalid && rready && reads_open > 0) reads_open--;
 
       if (book_valid && book_valid_since < 0) book_valid_since = cycle;
       if (book_valid && book_ready) begin

@@ -187,6 +187,8 @@ task automatic test_book_latency();
 
   worst_latency = -1;
   worst_replace_latency = -1;
+  best_latency = 1000000;
+  best_replace_latency = 1000000;
   latency_samples = 0;
 
   // Send spaced messages of every kind that publishes
@@ -204,6 +206,10 @@ task automatic test_book_latency();
   note($sformatf("worst latency %0d cycles over %0d records, replace %0d", worst_latency,
                  latency_samples, worst_replace_latency));
   if (worst_latency < 0 || worst_replace_latency < 0) fail("no latency measured");
+  if (best_latency != worst_latency || best_replace_latency != worst_replace_latency) begin
+    fail($sformatf("latency varies from %0d to %0d cycles, replace from %0d to %0d",
+                   best_latency, worst_latency, best_replace_latency, worst_replace_latency));
+  end
   if (worst_latency > int'(LATENCY_LIMIT)) begin
     fail($sformatf("latency %0d cycles, limit %0d", worst_latency, LATENCY_LIMIT));
   end
