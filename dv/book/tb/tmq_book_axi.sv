@@ -63,6 +63,7 @@ module tmq_book_axi (
   int             reads_issued = 0;
   int             reads_done = 0;
   logic    [ 1:0] write_resp_of[int];
+  longint         write_offer_cycle_of[int];
   longint         write_cycle_of[int];
   longint         response_cycle_of[int];
   logic    [ 1:0] read_resp_of[int];
@@ -79,6 +80,7 @@ module tmq_book_axi (
       while (write_queue.size() == 0 || (write_on_start && !start_i)) @(negedge clk);
       access = write_queue.pop_front();
       write_on_start = 1'b0;
+      write_offer_cycle_of[access.ticket] = cycle_i;
       waited = 0;
       awvalid = 1'b1;
       awaddr = access.address;

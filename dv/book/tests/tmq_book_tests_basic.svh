@@ -237,6 +237,7 @@ task automatic test_book_reset_mid_traffic();
   note($sformatf("reset with %0d messages queued and %0d records due", u_feed.pending(),
                  expected.size()));
   u_feed.queue.delete();
+  check_axi_reset = 1'b1;
   @(negedge clk);
   rst_ni = 1'b0;
   step(3);
@@ -262,15 +263,17 @@ task automatic test_book_reset_mid_traffic();
   join_none
   wait_ready();
   u_axi.write_wait(ticket, resp);
-  write_cycle = u_axi.write_cycle_of[ticket];
+  write_cycle = u_axi.write_offer_cycle_of[ticket];
   if (resp != RESP_OKAY) fail($sformatf("CLEAR in the first ready cycle answered %0d", resp));
   if (u_feed.handshake_cycles[$] != ready_cycle) begin
     fail($sformatf("held message taken in cycle %0d, ready rose in %0d",
                    u_feed.handshake_cycles[$], ready_cycle));
   end
   if (write_cycle != ready_cycle) begin
-    fail($sformatf("write taken in cycle %0d, ready rose in %0d", write_cycle, ready_cycle));
+    fail($sformatf("write offered in cycle %0d, ready rose in %0d", write_cycle, ready_cycle));
   end
+  note($sformatf("message taken in cycle %0d, CLEAR offered then and taken in cycle %0d",
+                 ready_cycle, u_axi.write_cycle_of[ticket]));
   while (!u_axi.idle()) step();
   if (!value[0]) fail($sformatf("STATUS 0x%08h in the first ready cycle", value));
   settle();

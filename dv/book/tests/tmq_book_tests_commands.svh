@@ -199,7 +199,7 @@ task automatic test_book_registers();
   read_reg(ADDR_ERROR, value);
   if (value != 0) fail($sformatf("ERROR reads 0x%08h after clearing all", value));
   check_reg(ADDR_STATUS, "STATUS with no errors");
-  note("ERROR write-one-to-clear done");
+  note("write-one-to-clear of ERROR done");
 
   // Counter clear keeps LIVE and brings LIVE_PEAK down to it
   for (int n = 0; n < 6; n++) begin
