@@ -4,6 +4,9 @@ package tmq_book_model_pkg;
 
   import tmq_book_pkg::*;
 
+  // Functions take whole messages and plain integers and read only the fields each step needs
+  /* verilator lint_off UNUSEDSIGNAL */
+
   // Largest ranked depth that the model holds, the most that a five-bit count can show
   localparam int unsigned MAX_LEVELS = 31;
 
@@ -286,19 +289,19 @@ package tmq_book_model_pkg;
       end
       found = 0;
       if (ask) begin
-        if (quantity_at.first(price)) begin
+        if (quantity_at.first(price) != 0) begin
           do begin
             prices[found] = price;
             quantities[found] = quantity_at[price];
             found++;
-          end while (found < int'(count) && quantity_at.next(price));
+          end while (found < int'(count) && quantity_at.next(price) != 0);
         end
-      end else if (quantity_at.last(price)) begin
+      end else if (quantity_at.last(price) != 0) begin
         do begin
           prices[found] = price;
           quantities[found] = quantity_at[price];
           found++;
-        end while (found < int'(count) && quantity_at.prev(price));
+        end while (found < int'(count) && quantity_at.prev(price) != 0);
       end
     endfunction
   endclass
@@ -441,7 +444,7 @@ package tmq_book_model_pkg;
               (i < int'(side.count) ? side.quantity[i] : '0) != quantities[i]) begin
             self_errors++;
             $display("MODEL ERROR instrument %0d %s level %0d is %0d:%0d, full book has %0d:%0d",
-                     instrument, s ? "ask" : "bid", i, side.price[i], side.quantity[i],
+                     instrument, (s == 1) ? "ask" : "bid", i, side.price[i], side.quantity[i],
                      prices[i], quantities[i]);
           end
         end
@@ -475,19 +478,19 @@ package tmq_book_model_pkg;
 
     // Order table
 
-    function bit is_live(logic [REF_W-1:0] reference);
-      return orders.exists(reference);
+    function bit is_live(logic [REF_W-1:0] order_reference);
+      return orders.exists(order_reference);
     endfunction
 
     // Store an order in the lowest free way, or else the lowest free stash entry
-    function bit store(logic [REF_W-1:0] reference, int unsigned instrument, side_e side,
+    function bit store(logic [REF_W-1:0] order_reference, int unsigned instrument, side_e side,
                        price_t price, quantity_t quantity);
       order_t order;
       order.instrument = instrument;
       order.side = side;
       order.price = price;
       order.remaining = quantity;
-      order.set = fold_reference(reference, set_bits);
+      order.set = fold_reference(order_reference, set_bits);
       order.way = -1;
       order.stash_entry = -1;
       for (int w = 0; w < int'(cfg.ways); w++) begin
@@ -508,19 +511,19 @@ package tmq_book_model_pkg;
       end else begin
         way_live[order.set*cfg.ways+order.way] = 1'b1;
       end
-      orders[reference] = order;
+      orders[order_reference] = order;
       orders_of[instrument]++;
       live_changed(1);
       return 1'b1;
     endfunction
 
-    function void remove(logic [REF_W-1:0] reference);
+    function void remove(logic [REF_W-1:0] order_reference);
       order_t order;
-      order = orders[reference];
+      order = orders[order_reference];
       if (order.way >= 0) way_live[order.set*cfg.ways+order.way] = 1'b0;
       else stash_live[order.stash_entry] = 1'b0;
       orders_of[order.instrument]--;
-      orders.delete(reference);
+      orders.delete(order_reference);
       live_changed(-1);
     endfunction
 
@@ -611,41 +614,45 @@ package tmq_book_model_pkg;
         end
         default: begin
           count(COUNT_CLEAR);
-          clear(msg.instrument);
+          clear(int'(msg.instrument));
         end
       endcase
     endfunction
 
     function void add(msg_t msg);
-      book_t view_before;
-      view_before = view(msg.instrument);
+      book_t       view_before;
+      int unsigned instrument;
+      instrument = int'(msg.instrument);
+      view_before = view(instrument);
       if (is_live(msg.reference)) begin
         count(COUNT_DUPLICATE);
         flag(ERROR_DUPLICATE);
-        inexact[msg.instrument] = 1'b1;
+        inexact[instrument] = 1'b1;
         outcome = OUTCOME_DUPLICATE;
       end else begin
         outcome = OUTCOME_STORED;
-        if (!store(msg.reference, msg.instrument, msg.side, msg.price, msg.quantity)) begin
+        if (!store(msg.reference, instrument, msg.side, msg.price, msg.quantity)) begin
           count(COUNT_TABLE_FULL);
           flag(ERROR_TABLE_FULL);
-          inexact[msg.instrument] = 1'b1;
+          inexact[instrument] = 1'b1;
           outcome = OUTCOME_TABLE_FULL;
         end
-        increase(msg.instrument, msg.side, msg.price, msg.quantity);
+        increase(instrument, msg.side, msg.price, msg.quantity);
       end
-      publish(msg.instrument, view_before);
+      publish(instrument, view_before);
     endfunction
 
     // Mark the message instrument inexact for a reference that is not live
     function void unknown(msg_t msg);
-      book_t view_before;
-      view_before = view(msg.instrument);
+      book_t       view_before;
+      int unsigned instrument;
+      instrument = int'(msg.instrument);
+      view_before = view(instrument);
       count(COUNT_UNKNOWN);
       flag(ERROR_UNKNOWN);
-      inexact[msg.instrument] = 1'b1;
+      inexact[instrument] = 1'b1;
       outcome = OUTCOME_UNKNOWN;
-      publish(msg.instrument, view_before);
+      publish(instrument, view_before);
     endfunction
 
     // Stored order of a live reference, counting a mismatched instrument
@@ -776,8 +783,8 @@ package tmq_book_model_pkg;
     function void command(logic [11:0] address, logic [31:0] data);
       case (address)
         ADDR_CONTROL: if (data[0]) clear_all();
-        ADDR_CLEAR: clear_command(data[INSTR_W-1:0]);
-        ADDR_QUERY: query(data[INSTR_W-1:0]);
+        ADDR_CLEAR: clear_command(int'(data[INSTR_W-1:0]));
+        ADDR_QUERY: query(int'(data[INSTR_W-1:0]));
         default: ;
       endcase
     endfunction
@@ -812,7 +819,7 @@ package tmq_book_model_pkg;
       endcase
       if (address >= ADDR_COUNTERS && address < ADDR_COUNTERS + 12'(4 * COUNTERS) &&
           address[1:0] == 2'b00) begin
-        index = int'(address - ADDR_COUNTERS) / 4;
+        index = int'(12'(address - ADDR_COUNTERS)) >> 2;
         return counters[index];
       end
       return '0;

@@ -69,8 +69,6 @@ module tmq_book_axi (
   logic    [ 1:0] read_resp_of[int];
   logic    [31:0] read_data_of[int];
   longint         read_cycle_of[int];
-  longint         last_write_cycle = -1;
-  longint         last_read_cycle = -1;
 
   // Drive writes one at a time, address and data together
   initial begin
@@ -97,7 +95,6 @@ module tmq_book_axi (
         $display("[%0d] ERROR awready and wready differ at the write handshake", cycle_i);
       end
       write_cycle_of[access.ticket] = cycle_i;
-      last_write_cycle = cycle_i;
       @(negedge clk);
       awvalid = 1'b0;
       wvalid  = 1'b0;
@@ -138,7 +135,6 @@ module tmq_book_axi (
         waited++;
       end while (!arready && waited < timeout);
       read_cycle_of[access.ticket] = cycle_i;
-      last_read_cycle = cycle_i;
       @(negedge clk);
       arvalid = 1'b0;
 

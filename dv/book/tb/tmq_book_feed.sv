@@ -58,7 +58,7 @@ module tmq_book_feed
   end
 
   // Queue one message after idle cycles, stamping the next feed sequence number
-  function automatic msg_t push(msg_t msg, int unsigned idle = 0);
+  function automatic msg_t queue_message(msg_t msg, int unsigned idle = 0);
     if (stamp_sequence) begin
       msg.feed_seq = next_seq;
       next_seq++;
@@ -81,7 +81,7 @@ module tmq_book_feed
   task automatic send(input msg_t msg, output longint handshake_cycle);
     longint target;
     target = accepted + longint'(pending()) + 1;
-    void'(push(msg));
+    void'(queue_message(msg));
     while (accepted < target) @(negedge clk);
     handshake_cycle = last_cycle;
   endtask

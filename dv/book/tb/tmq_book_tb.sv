@@ -440,7 +440,7 @@ module tmq_book_tb;
   // Wait for message ready after reset
   task automatic wait_ready();
     int unsigned waited = 0;
-    while (!msg_ready && waited < READY_LIMIT + 100) begin
+    while (!msg_ready && longint'(waited) < READY_LIMIT + 100) begin
       step();
       waited++;
     end
@@ -460,7 +460,7 @@ module tmq_book_tb;
 
   // Queue a message behind the others; the feed stamps its sequence number
   function automatic msg_t push(msg_t msg, int unsigned idle = 0);
-    return u_feed.push(msg, idle);
+    return u_feed.queue_message(msg, idle);
   endfunction
 
   // Queue a message and wait for its handshake

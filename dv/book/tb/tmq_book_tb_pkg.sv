@@ -4,6 +4,9 @@ package tmq_book_tb_pkg;
   import tmq_book_pkg::*;
   import tmq_book_model_pkg::*;
 
+  // Builders take plain integers of which the low bits count
+  /* verilator lint_off UNUSEDSIGNAL */
+
   // The log class lives in this package rather than in a file of its own
   /* verilator lint_off DECLFILENAME */
 
@@ -109,7 +112,7 @@ package tmq_book_tb_pkg;
                                                         int unsigned set_bits);
     logic [REF_W-1:0] high;
     high = REF_W'(index + 1);
-    return (high << set_bits) | REF_W'((index + 1) ^ set);
+    return (high << set_bits) | (REF_W'(index + 1) ^ REF_W'(set));
   endfunction
 
   function automatic string msg_text(msg_t msg);
