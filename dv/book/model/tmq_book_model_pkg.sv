@@ -179,7 +179,7 @@ package tmq_book_model_pkg;
 
     // Take from the unranked quantity
     if (AGG_W'(quantity) > side.unranked) begin
-      level_short = 1'b1;
+      level_short   = 1'b1;
       side.unranked = '0;
     end else begin
       side.unranked -= AGG_W'(quantity);
@@ -217,8 +217,8 @@ package tmq_book_model_pkg;
     logic [REF_W-1:0] mask;
     logic [REF_W-1:0] folded;
     if (set_bits == 0) return 0;
-    mask = (REF_W'(1) << set_bits) - 1;
-    rest = reference;
+    mask   = (REF_W'(1) << set_bits) - 1;
+    rest   = reference;
     folded = '0;
     while (rest != 0) begin
       folded ^= rest & mask;
@@ -244,11 +244,22 @@ package tmq_book_model_pkg;
   function automatic string record_text(book_t record);
     return $sformatf(
         "instr %0d seq %0d bid %0d:%0d %0d:%0d %0d:%0d ask %0d:%0d %0d:%0d %0d:%0d%s",
-        record.instrument, record.seq_num, record.bid[0].price, record.bid[0].quantity,
-        record.bid[1].price, record.bid[1].quantity, record.bid[2].price,
-        record.bid[2].quantity, record.ask[0].price, record.ask[0].quantity,
-        record.ask[1].price, record.ask[1].quantity, record.ask[2].price,
-        record.ask[2].quantity, (record.reserved != 0) ? " reserved bits set" : "");
+        record.instrument,
+        record.seq_num,
+        record.bid[0].price,
+        record.bid[0].quantity,
+        record.bid[1].price,
+        record.bid[1].quantity,
+        record.bid[2].price,
+        record.bid[2].quantity,
+        record.ask[0].price,
+        record.ask[0].quantity,
+        record.ask[1].price,
+        record.ask[1].quantity,
+        record.ask[2].price,
+        record.ask[2].quantity,
+        (record.reserved != 0) ? " reserved bits set" : ""
+    );
   endfunction
 
   // The model's classes live in this package rather than in files of their own
@@ -294,52 +305,56 @@ package tmq_book_model_pkg;
             prices[found] = price;
             quantities[found] = quantity_at[price];
             found++;
-          end while (found < int'(count) && quantity_at.next(price) != 0);
+          end while (found < int'(count) && quantity_at.next(
+              price
+          ) != 0);
         end
       end else if (quantity_at.last(price) != 0) begin
         do begin
           prices[found] = price;
           quantities[found] = quantity_at[price];
           found++;
-        end while (found < int'(count) && quantity_at.prev(price) != 0);
+        end while (found < int'(count) && quantity_at.prev(
+            price
+        ) != 0);
       end
     endfunction
   endclass
 
   // Whole builder at the transaction level
   class tmq_book_model;
-    cfg_t                     cfg;
-    int unsigned              set_bits;
+    cfg_t                               cfg;
+    int unsigned                        set_bits;
 
     // Feed sequence
-    bit                       seq_seen;
-    logic              [31:0] last_seq;
+    bit                                 seq_seen;
+    logic              [          31:0] last_seq;
 
     // Orders and table occupancy
-    order_t                   orders                         [logic [REF_W-1:0]];
-    bit                       way_live                       [];
-    bit                       stash_live                     [];
-    int unsigned              orders_of                      [];
+    order_t                             orders[logic                 [REF_W-1:0]];
+    bit                                 way_live         [];
+    bit                                 stash_live       [];
+    int unsigned                        orders_of        [];
 
     // Level book, side index 2 * instrument + side
-    side_t                    sides                          [];
-    tmq_book_true_side        true_sides                     [];
-    bit                       inexact                        [];
-    logic              [31:0] seq_num                        [];
+    side_t                              sides            [];
+    tmq_book_true_side                  true_sides       [];
+    bit                                 inexact          [];
+    logic              [          31:0] seq_num          [];
 
     // Registers
-    logic              [31:0] counters                       [COUNTERS];
-    logic [ERROR_BITS-1:0]    error;
-    bit                       initialized;
-    logic              [31:0] query_instrument;
-    query_result_t            query_result;
+    logic              [          31:0] counters         [COUNTERS];
+    logic              [ERROR_BITS-1:0] error;
+    bit                                 initialized;
+    logic              [          31:0] query_instrument;
+    query_result_t                      query_result;
 
     // Records in publication order, taken by the caller
-    book_t                    published                      [$];
+    book_t                              published        [$       ];
 
     // Last operation, and checks of the model against itself
-    outcome_e                 outcome;
-    int unsigned              self_errors;
+    outcome_e                           outcome;
+    int unsigned                        self_errors;
 
     function new(cfg_t config_value = CFG_DEFAULT);
       cfg = config_value;
@@ -367,9 +382,9 @@ package tmq_book_model_pkg;
       foreach (stash_live[i]) stash_live[i] = 1'b0;
       for (int i = 0; i < int'(cfg.instruments); i++) begin
         orders_of[i] = 0;
-        inexact[i] = 1'b0;
-        seq_num[i] = '0;
-        sides[2*i] = side_empty(1'b0, cfg.levels);
+        inexact[i]   = 1'b0;
+        seq_num[i]   = '0;
+        sides[2*i]   = side_empty(1'b0, cfg.levels);
         sides[2*i+1] = side_empty(1'b1, cfg.levels);
         true_sides[2*i].clear();
         true_sides[2*i+1].clear();
@@ -404,8 +419,11 @@ package tmq_book_model_pkg;
       book_t record;
       record = '0;
       record.instrument = INSTR_W'(instrument);
-      if (inexact[instrument] || side_degraded(sides[2*instrument]) ||
-          side_degraded(sides[2*instrument+1])) begin
+      if (inexact[instrument] || side_degraded(
+              sides[2*instrument]
+          ) || side_degraded(
+              sides[2*instrument+1]
+          )) begin
         return record;
       end
       for (int i = 0; i < 3; i++) begin
@@ -422,14 +440,14 @@ package tmq_book_model_pkg;
       check_true_book(instrument);
       if (view_after == view_before) return;
       seq_num[instrument] = seq_num[instrument] + 1;
-      view_after.seq_num = seq_num[instrument];
+      view_after.seq_num  = seq_num[instrument];
       published.push_back(view_after);
       count(COUNT_RECORDS);
     endfunction
 
     // Compare the ranked top three with the full-depth book while the instrument is exact
     function void check_true_book(int unsigned instrument);
-      price_t     prices[3];
+      price_t     prices    [3];
       aggregate_t quantities[3];
       side_t      side;
       if (inexact[instrument]) return;
@@ -536,7 +554,7 @@ package tmq_book_model_pkg;
         if (orders[r].instrument == instrument) retired.push_back(r);
       end
       foreach (retired[i]) remove(retired[i]);
-      sides[2*instrument] = side_empty(1'b0, cfg.levels);
+      sides[2*instrument]   = side_empty(1'b0, cfg.levels);
       sides[2*instrument+1] = side_empty(1'b1, cfg.levels);
       true_sides[2*instrument].clear();
       true_sides[2*instrument+1].clear();
@@ -622,7 +640,7 @@ package tmq_book_model_pkg;
     function void add(msg_t msg);
       book_t       view_before;
       int unsigned instrument;
-      instrument = int'(msg.instrument);
+      instrument  = int'(msg.instrument);
       view_before = view(instrument);
       if (is_live(msg.reference)) begin
         count(COUNT_DUPLICATE);
@@ -646,7 +664,7 @@ package tmq_book_model_pkg;
     function void unknown(msg_t msg);
       book_t       view_before;
       int unsigned instrument;
-      instrument = int'(msg.instrument);
+      instrument  = int'(msg.instrument);
       view_before = view(instrument);
       count(COUNT_UNKNOWN);
       flag(ERROR_UNKNOWN);
@@ -730,8 +748,7 @@ package tmq_book_model_pkg;
         outcome = OUTCOME_DUPLICATE;
       end else begin
         outcome = OUTCOME_REPLACED;
-        if (!store(msg.new_reference, order.instrument, order.side, msg.price,
-                   msg.quantity)) begin
+        if (!store(msg.new_reference, order.instrument, order.side, msg.price, msg.quantity)) begin
           count(COUNT_TABLE_FULL);
           flag(ERROR_TABLE_FULL);
           inexact[order.instrument] = 1'b1;
@@ -791,8 +808,7 @@ package tmq_book_model_pkg;
 
     // A write is a command when it starts pipeline operations
     static function bit is_command(logic [11:0] address, logic [31:0] data);
-      return (address == ADDR_CONTROL && data[0]) || address == ADDR_CLEAR ||
-          address == ADDR_QUERY;
+      return (address == ADDR_CONTROL && data[0]) || address == ADDR_CLEAR || address == ADDR_QUERY;
     endfunction
 
     // Register side effects of a write at its handshake
@@ -827,10 +843,19 @@ package tmq_book_model_pkg;
 
     // Status of one instrument for progress lines
     function string instrument_text(int unsigned instrument);
-      return $sformatf("instr %0d%s orders %0d seq %0d | %s | %s", instrument,
-                       inexact[instrument] ? " inexact" : "", orders_of[instrument],
-                       seq_num[instrument], side_text(sides[2*instrument]),
-                       side_text(sides[2*instrument+1]));
+      return $sformatf(
+          "instr %0d%s orders %0d seq %0d | %s | %s",
+          instrument,
+          inexact[instrument] ? " inexact" : "",
+          orders_of[instrument],
+          seq_num[instrument],
+          side_text(
+              sides[2*instrument]
+          ),
+          side_text(
+              sides[2*instrument+1]
+          )
+      );
     endfunction
   endclass
 

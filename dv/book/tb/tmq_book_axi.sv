@@ -56,19 +56,19 @@ module tmq_book_axi (
     int          ticket;
   } access_t;
 
-  access_t        write_queue[$];
-  access_t        read_queue[$];
+  access_t        write_queue         [$];
+  access_t        read_queue          [$];
   int             writes_issued = 0;
   int             writes_done = 0;
   int             reads_issued = 0;
   int             reads_done = 0;
-  logic    [ 1:0] write_resp_of[int];
+  logic    [ 1:0] write_resp_of       [int];
   longint         write_offer_cycle_of[int];
-  longint         write_cycle_of[int];
-  longint         response_cycle_of[int];
-  logic    [ 1:0] read_resp_of[int];
-  logic    [31:0] read_data_of[int];
-  longint         read_cycle_of[int];
+  longint         write_cycle_of      [int];
+  longint         response_cycle_of   [int];
+  logic    [ 1:0] read_resp_of        [int];
+  logic    [31:0] read_data_of        [int];
+  longint         read_cycle_of       [int];
 
   // Drive writes one at a time, address and data together
   initial begin

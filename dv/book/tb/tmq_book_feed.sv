@@ -21,11 +21,11 @@ module tmq_book_feed
   int unsigned        idle_permille = 0;
 
   // Queue and handshake record
-  entry_t             queue           [$];
+  entry_t             queue                 [$];
   longint             accepted = 0;
   longint             last_cycle = -1;
-  longint             handshake_cycles[$];
-  msg_t               accepted_msgs   [$];
+  longint             handshake_cycles      [$];
+  msg_t               accepted_msgs         [$];
 
   initial begin
     valid_o = 1'b0;

@@ -12,15 +12,15 @@ module tmq_book_sink
     input  book_t  data_i
 );
 
-  sink_mode_e               mode = SINK_READY;
-  int unsigned              ready_permille = 1000;
-  int unsigned              stall_left = 0;
+  sink_mode_e  mode = SINK_READY;
+  int unsigned ready_permille = 1000;
+  int unsigned stall_left = 0;
 
-  sink_entry_t              received    [$];
-  longint                   valid_cycle = -1;
-  book_t                    held;
-  bit                       waiting = 1'b0;
-  int unsigned              errors = 0;
+  sink_entry_t received              [$];
+  longint      valid_cycle = -1;
+  book_t       held;
+  bit          waiting = 1'b0;
+  int unsigned errors = 0;
 
   initial ready_o = 1'b1;
 
@@ -39,7 +39,8 @@ module tmq_book_sink
         held = data_i;
       end
       if (ready_o) begin
-        received.push_back('{record: data_i, valid_cycle: valid_cycle, handshake_cycle: cycle_i});
+        received.push_back('{record: data_i, valid_cycle: valid_cycle, handshake_cycle: cycle_i
+                           });
         waiting = 1'b0;
       end
     end else if (waiting) begin

@@ -183,12 +183,12 @@ module tmq_book_tb;
     bit          before_ready;
   } write_t;
 
-  entry_t      entries         [$];
-  write_t      writes_open     [$];
-  expected_t   expected        [$];
-  sink_entry_t observed        [$];
-  book_t       predicted_log   [$];
-  msg_t        message_log     [$];
+  entry_t      entries                        [$];
+  write_t      writes_open                    [$];
+  expected_t   expected                       [$];
+  sink_entry_t observed                       [$];
+  book_t       predicted_log                  [$];
+  msg_t        message_log                    [$];
 
   // Port history since the last reset
   bit          ready_seen = 1'b0;
@@ -268,12 +268,9 @@ module tmq_book_tb;
       while (model.published.size() > 0) begin
         record = model.published.pop_front();
         predicted_log.push_back(record);
-        expected.push_back('{
-            record: record,
-            source_cycle: entry.cycle,
-            replace: !entry.command && entry.msg.kind == KIND_REPLACE,
-            command: entry.command
-        });
+        expected.push_back('{record: record, source_cycle: entry.cycle,
+                           replace: !entry.command && entry.msg.kind == KIND_REPLACE,
+                           command: entry.command});
       end
     end
   endfunction
@@ -285,11 +282,19 @@ module tmq_book_tb;
     int          latency;
     while (expected.size() > 0 && observed.size() > 0) begin
       want = expected.pop_front();
-      got = observed.pop_front();
+      got  = observed.pop_front();
       records_checked++;
       if (got.record !== want.record) begin
-        fail($sformatf("record %0d differs\n  expected %s\n  observed %s", records_checked,
-                       record_text(want.record), record_text(got.record)));
+        fail($sformatf(
+             "record %0d differs\n  expected %s\n  observed %s",
+             records_checked,
+             record_text(
+                 want.record
+             ),
+             record_text(
+                 got.record
+             )
+             ));
       end
       if (!want.command) begin
         latency = int'(got.valid_cycle - want.source_cycle);
@@ -320,15 +325,19 @@ module tmq_book_tb;
     write = writes_open.pop_front();
     if (!write.command) begin
       if (resp != RESP_OKAY) begin
-        fail($sformatf("write of 0x%08h to 0x%03h answered %0d", write.data, write.address,
-                       resp));
+        fail($sformatf("write of 0x%08h to 0x%03h answered %0d", write.data, write.address, resp));
       end
       return;
     end
     wanted = model.command_refused(write.address, write.data) ? RESP_SLVERR : RESP_OKAY;
     if (resp != wanted && !(write.before_ready && resp == RESP_SLVERR)) begin
-      fail($sformatf("command 0x%08h to 0x%03h answered %0d, expected %0d", write.data,
-                     write.address, resp, wanted));
+      fail($sformatf(
+           "command 0x%08h to 0x%03h answered %0d, expected %0d",
+           write.data,
+           write.address,
+           resp,
+           wanted
+           ));
     end
     foreach (entries[i]) begin
       if (entries[i].command && !entries[i].resolved) begin
@@ -346,20 +355,20 @@ module tmq_book_tb;
         messages++;
         message_log.push_back(msg_data);
         entries.push_back('{command: 1'b0, msg: msg_data, address: '0, data: '0, cycle: cycle,
-                            resolved: 1'b1, resp: RESP_OKAY});
+                          resolved: 1'b1, resp: RESP_OKAY});
       end
       if (awvalid && awready && wvalid && wready) begin
         if (tmq_book_model::is_command(awaddr, wdata)) begin
           commands++;
           entries.push_back('{command: 1'b1, msg: '0, address: awaddr, data: wdata,
-                              cycle: cycle, resolved: 1'b0, resp: RESP_OKAY});
+                            cycle: cycle, resolved: 1'b0, resp: RESP_OKAY});
           writes_open.push_back('{address: awaddr, data: wdata, cycle: cycle, command: 1'b1,
-                                  before_ready: !ready_seen});
+                                before_ready: !ready_seen});
           command_cycle = cycle;
           if (awaddr == ADDR_CONTROL && ready_seen) clear_all_cycle = cycle;
         end else begin
           writes_open.push_back('{address: awaddr, data: wdata, cycle: cycle, command: 1'b0,
-                                  before_ready: !ready_seen});
+                                before_ready: !ready_seen});
         end
         model.write(awaddr, wdata);
       end
@@ -375,7 +384,7 @@ module tmq_book_tb;
       if (book_valid && book_valid_since < 0) book_valid_since = cycle;
       if (book_valid && book_ready) begin
         observed.push_back('{record: book_data, valid_cycle: book_valid_since,
-                             handshake_cycle: cycle});
+                           handshake_cycle: cycle});
         book_valid_since = -1;
       end
       compare_records();
@@ -386,8 +395,14 @@ module tmq_book_tb;
   always @(posedge clk) begin
     if (!rst_ni) begin
       if (msg_ready || book_valid || awready || wready || arready || bvalid || rvalid) begin
-        fail($sformatf("an output is high during reset: msg_ready %b book_valid %b axi %b",
-                       msg_ready, book_valid, {awready, wready, arready, bvalid, rvalid}));
+        fail($sformatf(
+             "an output is high during reset: msg_ready %b book_valid %b axi %b",
+             msg_ready,
+             book_valid,
+             {
+               awready, wready, arready, bvalid, rvalid
+             }
+             ));
       end
     end else if (model != null) begin
       if (check_axi_reset && cycle < 3 && (awready || wready || arready)) begin
@@ -490,8 +505,13 @@ module tmq_book_tb;
       end
     end
     if (still < quiet) begin
-      fail($sformatf("not settled after %0d cycles: %0d queued, %0d entries, %0d records due",
-                     limit, u_feed.pending(), entries.size(), expected.size()));
+      fail($sformatf(
+           "not settled after %0d cycles: %0d queued, %0d entries, %0d records due",
+           limit,
+           u_feed.pending(),
+           entries.size(),
+           expected.size()
+           ));
     end
   endtask
 
@@ -503,8 +523,8 @@ module tmq_book_tb;
   // Check how many records the model predicted since a mark
   function automatic void expect_published(int mark, int count, string what);
     if (predicted_log.size() - mark != count) begin
-      fail($sformatf("%s: %0d records published, expected %0d", what,
-                     predicted_log.size() - mark, count));
+      fail($sformatf(
+           "%s: %0d records published, expected %0d", what, predicted_log.size() - mark, count));
     end
   endfunction
 
@@ -513,8 +533,16 @@ module tmq_book_tb;
     if (predicted_log.size() == 0) begin
       fail($sformatf("%s: no record published", what));
     end else if (predicted_log[$] != record) begin
-      fail($sformatf("%s: record\n  is     %s\n  wanted %s", what, record_text(predicted_log[$]),
-                     record_text(record)));
+      fail($sformatf(
+           "%s: record\n  is     %s\n  wanted %s",
+           what,
+           record_text(
+               predicted_log[$]
+           ),
+           record_text(
+               record
+           )
+           ));
     end
   endfunction
 
@@ -568,8 +596,7 @@ module tmq_book_tb;
     check_reg(ADDR_STATUS, {what, ", STATUS"});
     check_reg(ADDR_ERROR, {what, ", ERROR"});
     for (int i = 0; i < int'(COUNTERS); i++) begin
-      check_reg(ADDR_COUNTERS + 12'(4 * i), $sformatf("%s, counter %s", what,
-                                                        counter_e'(i)));
+      check_reg(ADDR_COUNTERS + 12'(4 * i), $sformatf("%s, counter %s", what, counter_e'(i)));
     end
   endtask
 
@@ -600,11 +627,11 @@ module tmq_book_tb;
     if (expected.size() > 0) fail($sformatf("%0d records missing", expected.size()));
     if (observed.size() > 0) fail($sformatf("%0d records extra", observed.size()));
     check_registers("final");
-    note($sformatf("%0d messages, %0d commands, %0d records checked", messages, commands,
-                   records_checked));
+    note($sformatf(
+         "%0d messages, %0d commands, %0d records checked", messages, commands, records_checked));
     if (latency_samples > 0) begin
-      note($sformatf("worst latency %0d cycles, replace %0d cycles", worst_latency,
-                     worst_replace_latency));
+      note($sformatf(
+           "worst latency %0d cycles, replace %0d cycles", worst_latency, worst_replace_latency));
     end
     total = int'(tmq_book_log::errors + u_axi.errors + u_sink.errors + model.self_errors);
     finished = 1'b1;

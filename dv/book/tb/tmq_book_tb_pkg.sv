@@ -12,8 +12,8 @@ package tmq_book_tb_pkg;
 
   // Error count and progress lines shared by the testbench
   class tmq_book_log;
-    static int unsigned errors = 0;
-    static longint      cycle = -1;
+    static int unsigned errors      = 0;
+    static longint      cycle       = -1;
     static int unsigned shown_limit = 200;
 
     static function void fail(string message);
@@ -27,7 +27,7 @@ package tmq_book_tb_pkg;
     endfunction
   endclass
 
-  // Ready behaviour of the record sink
+  // Ready behavior of the record sink
   typedef enum int {
     SINK_READY,
     SINK_RANDOM,
@@ -52,9 +52,8 @@ package tmq_book_tb_pkg;
   // Messages, with feed_seq left for the feed to stamp
 
   function automatic msg_t make_msg(msg_kind_e kind, int unsigned instrument, side_e side,
-                                    logic [REF_W-1:0] reference,
-                                    logic [REF_W-1:0] new_reference, price_t price,
-                                    quantity_t quantity);
+                                    logic [REF_W-1:0] reference, logic [REF_W-1:0] new_reference,
+                                    price_t price, quantity_t quantity);
     msg_t msg;
     msg = '0;
     msg.kind = kind;
@@ -68,8 +67,7 @@ package tmq_book_tb_pkg;
   endfunction
 
   function automatic msg_t add_msg(int unsigned instrument, side_e side,
-                                   logic [REF_W-1:0] reference, price_t price,
-                                   quantity_t quantity);
+                                   logic [REF_W-1:0] reference, price_t price, quantity_t quantity);
     return make_msg(KIND_ADD, instrument, side, reference, '0, price, quantity);
   endfunction
 
@@ -90,8 +88,7 @@ package tmq_book_tb_pkg;
   function automatic msg_t replace_msg(int unsigned instrument, logic [REF_W-1:0] reference,
                                        logic [REF_W-1:0] new_reference, price_t price,
                                        quantity_t quantity);
-    return make_msg(KIND_REPLACE, instrument, SIDE_BID, reference, new_reference, price,
-                    quantity);
+    return make_msg(KIND_REPLACE, instrument, SIDE_BID, reference, new_reference, price, quantity);
   endfunction
 
   function automatic msg_t clear_msg(int unsigned instrument);
@@ -126,9 +123,17 @@ package tmq_book_tb_pkg;
       5: kind_name = "clear";
       default: kind_name = $sformatf("kind %0d", msg.kind);
     endcase
-    return $sformatf("%s instr %0d %s seq %0d ref %0h new %0h price %0d qty %0d", kind_name,
-                     msg.instrument, msg.side == SIDE_ASK ? "ask" : "bid", msg.feed_seq,
-                     msg.reference, msg.new_reference, msg.price, msg.quantity);
+    return $sformatf(
+        "%s instr %0d %s seq %0d ref %0h new %0h price %0d qty %0d",
+        kind_name,
+        msg.instrument,
+        msg.side == SIDE_ASK ? "ask" : "bid",
+        msg.feed_seq,
+        msg.reference,
+        msg.new_reference,
+        msg.price,
+        msg.quantity
+    );
   endfunction
 
   // Record that a test expects, sequence number included

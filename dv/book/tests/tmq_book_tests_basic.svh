@@ -32,12 +32,18 @@ task automatic test_book_smoke();
   // Send a burst of adds over many instruments and check the rate
   u_feed.forget();
   for (int n = 0; n < 60; n++) begin
-    void'(push(add_msg(n % 17, (n % 2 == 0) ? SIDE_BID : SIDE_ASK, 64'h1000 + 64'(n),
-                       (n % 2 == 0) ? 32'(1000 - n) : 32'(2000 + n), 32'(n + 1))));
+    void'(push(
+        add_msg(
+            n % 17,
+            (n % 2 == 0) ? SIDE_BID : SIDE_ASK,
+            64'h1000 + 64'(n),
+            (n % 2 == 0) ? 32'(1000 - n) : 32'(2000 + n),
+            32'(n + 1))
+    ));
   end
   drain();
   first_cycle = u_feed.handshake_cycles[0];
-  last_cycle = u_feed.handshake_cycles[$];
+  last_cycle  = u_feed.handshake_cycles[$];
   if (last_cycle - first_cycle != 2 * 59) begin
     fail($sformatf("60 adds took %0d cycles, expected 118", last_cycle - first_cycle));
   end
@@ -123,7 +129,7 @@ task automatic test_book_feed_sequence();
   msg = add_msg(3, SIDE_ASK, 64'h310, 32'd210, 32'd5);
   msg.feed_seq = 32'd1;
   u_feed.push_raw(msg);
-  msg.feed_seq = 32'hFFFF_FFF0;
+  msg.feed_seq  = 32'hFFFF_FFF0;
   msg.reference = 64'h311;
   u_feed.push_raw(msg);
   settle();
@@ -131,14 +137,14 @@ task automatic test_book_feed_sequence();
   expect_published(mark, 5, "stale messages");
 
   // Half the number space ahead reads as older
-  msg.feed_seq = 32'h8000_0001;
+  msg.feed_seq  = 32'h8000_0001;
   msg.reference = 64'h312;
   u_feed.push_raw(msg);
   settle();
   expect_outcome(OUTCOME_STALE, "2^31 ahead");
 
   // A gap is counted and the message used
-  msg.feed_seq = 32'd5;
+  msg.feed_seq  = 32'd5;
   msg.reference = 64'h313;
   u_feed.push_raw(msg);
   settle();
@@ -152,7 +158,7 @@ task automatic test_book_feed_sequence();
   msg = add_msg(3, SIDE_ASK, 64'h321, 32'd211, 32'd5);
   msg.feed_seq = 32'd6;
   u_feed.push_raw(msg);
-  msg.feed_seq = 32'd7;
+  msg.feed_seq  = 32'd7;
   msg.reference = 64'h322;
   u_feed.push_raw(msg);
   settle();
@@ -172,9 +178,12 @@ task automatic test_book_feed_sequence();
   check_registers("sequence");
   if (model.counters[COUNT_STALE] != 4 || model.counters[COUNT_GAP] != 2 ||
       model.counters[COUNT_DROP_KIND] != 2) begin
-    fail($sformatf("model counts %0d stale, %0d gaps and %0d drops, expected 4, 2 and 2",
-                   model.counters[COUNT_STALE], model.counters[COUNT_GAP],
-                   model.counters[COUNT_DROP_KIND]));
+    fail($sformatf(
+         "model counts %0d stale, %0d gaps and %0d drops, expected 4, 2 and 2",
+         model.counters[COUNT_STALE],
+         model.counters[COUNT_GAP],
+         model.counters[COUNT_DROP_KIND]
+         ));
   end
   u_feed.stamp_sequence = 1'b1;
   u_feed.next_seq = 32'd12;
@@ -203,30 +212,39 @@ task automatic test_book_latency();
     send(execute_msg(instrument, 64'h6000 + 64'(n), 32'd3));
     settle(4);
   end
-  note($sformatf("worst latency %0d cycles over %0d records, replace %0d", worst_latency,
-                 latency_samples, worst_replace_latency));
+  note($sformatf(
+       "worst latency %0d cycles over %0d records, replace %0d",
+       worst_latency,
+       latency_samples,
+       worst_replace_latency
+       ));
   if (worst_latency < 0 || worst_replace_latency < 0) fail("no latency measured");
   if (best_latency != worst_latency || best_replace_latency != worst_replace_latency) begin
-    fail($sformatf("latency varies from %0d to %0d cycles, replace from %0d to %0d",
-                   best_latency, worst_latency, best_replace_latency, worst_replace_latency));
+    fail($sformatf(
+         "latency varies from %0d to %0d cycles, replace from %0d to %0d",
+         best_latency,
+         worst_latency,
+         best_replace_latency,
+         worst_replace_latency
+         ));
   end
   if (worst_latency > int'(LATENCY_LIMIT)) begin
     fail($sformatf("latency %0d cycles, limit %0d", worst_latency, LATENCY_LIMIT));
   end
   if (worst_replace_latency > int'(REPLACE_LATENCY_LIMIT)) begin
-    fail($sformatf("replace latency %0d cycles, limit %0d", worst_replace_latency,
-                   REPLACE_LATENCY_LIMIT));
+    fail($sformatf(
+         "replace latency %0d cycles, limit %0d", worst_replace_latency, REPLACE_LATENCY_LIMIT));
   end
 endtask
 
 // Reset in mid-traffic, then an AXI command and a message in the first cycle after the sweep
 task automatic test_book_reset_mid_traffic();
-  logic [31:0] value;
-  logic [ 1:0] resp;
-  msg_t        msg;
-  int          ticket;
-  int          mark;
-  longint      write_cycle;
+  logic   [31:0] value;
+  logic   [ 1:0] resp;
+  msg_t          msg;
+  int            ticket;
+  int            mark;
+  longint        write_cycle;
 
   // Traffic with records in the FIFO and in flight
   u_sink.set_random(300);
@@ -234,8 +252,8 @@ task automatic test_book_reset_mid_traffic();
     void'(push(add_msg(n % 5, SIDE_BID, 64'h9000 + 64'(n), 32'(400 + n), 32'd7)));
   end
   step(60);
-  note($sformatf("reset with %0d messages queued and %0d records due", u_feed.pending(),
-                 expected.size()));
+  note($sformatf(
+       "reset with %0d messages queued and %0d records due", u_feed.pending(), expected.size()));
   u_feed.queue.delete();
   check_axi_reset = 1'b1;
   @(negedge clk);
@@ -266,14 +284,20 @@ task automatic test_book_reset_mid_traffic();
   write_cycle = u_axi.write_offer_cycle_of[ticket];
   if (resp != RESP_OKAY) fail($sformatf("CLEAR in the first ready cycle answered %0d", resp));
   if (u_feed.handshake_cycles[$] != ready_cycle) begin
-    fail($sformatf("held message taken in cycle %0d, ready rose in %0d",
-                   u_feed.handshake_cycles[$], ready_cycle));
+    fail($sformatf(
+         "held message taken in cycle %0d, ready rose in %0d",
+         u_feed.handshake_cycles[$],
+         ready_cycle
+         ));
   end
   if (write_cycle != ready_cycle) begin
     fail($sformatf("write offered in cycle %0d, ready rose in %0d", write_cycle, ready_cycle));
   end
-  note($sformatf("message taken in cycle %0d, CLEAR offered then and taken in cycle %0d",
-                 ready_cycle, u_axi.write_cycle_of[ticket]));
+  note($sformatf(
+       "message taken in cycle %0d, CLEAR offered then and taken in cycle %0d",
+       ready_cycle,
+       u_axi.write_cycle_of[ticket]
+       ));
   while (!u_axi.idle()) step();
   if (!value[0]) fail($sformatf("STATUS 0x%08h in the first ready cycle", value));
   settle();

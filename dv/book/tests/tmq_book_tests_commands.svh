@@ -23,8 +23,14 @@ task automatic test_book_clear_mid_traffic();
 
   // A clear command while the feed runs at the full rate
   for (int n = 0; n < 60; n++) begin
-    void'(push(add_msg(80 + n % 4, (n % 2 == 0) ? SIDE_BID : SIDE_ASK, 64'hE200 + 64'(n),
-                       (n % 2 == 0) ? 32'(300 + n) : 32'(1300 - n), 32'd2)));
+    void'(push(
+        add_msg(
+            80 + n % 4,
+            (n % 2 == 0) ? SIDE_BID : SIDE_ASK,
+            64'hE200 + 64'(n),
+            (n % 2 == 0) ? 32'(300 + n) : 32'(1300 - n),
+            32'd2)
+    ));
   end
   step(40);
   clear_instrument(82);
@@ -39,11 +45,11 @@ endtask
 
 // Clear-all in traffic: messages wait, every non-empty view publishes, numbers go on
 task automatic test_book_clear_all_mid_traffic();
-  logic [31:0] status;
-  logic [ 1:0] resp;
-  int          ticket;
-  int          mark;
-  longint      handshake;
+  logic   [31:0] status;
+  logic   [ 1:0] resp;
+  int            ticket;
+  int            mark;
+  longint        handshake;
 
   for (int n = 0; n < 40; n++) begin
     void'(push(add_msg(n % 10, SIDE_BID, 64'hF000 + 64'(n), 32'(200 + n), 32'd4)));
@@ -52,7 +58,7 @@ task automatic test_book_clear_all_mid_traffic();
     void'(push(add_msg(1000 + n, SIDE_ASK, 64'hF100 + 64'(n), 32'd900, 32'd4)));
   end
   step(30);
-  mark = predicted();
+  mark   = predicted();
   ticket = u_axi.write_start(ADDR_CONTROL, 32'h1);
 
   // STATUS shows the command running while messages wait
@@ -65,8 +71,8 @@ task automatic test_book_clear_all_mid_traffic();
   u_axi.write_wait(ticket, resp);
   handshake = u_axi.write_cycle_of[ticket];
   if (resp != RESP_OKAY) fail($sformatf("clear-all answered %0d", resp));
-  note($sformatf("clear-all answered after %0d cycles", u_axi.response_cycle_of[ticket] -
-                                                            handshake));
+  note($sformatf("clear-all answered after %0d cycles", u_axi.response_cycle_of[ticket] - handshake
+       ));
   if (u_axi.response_cycle_of[ticket] - handshake < 2046) fail("clear-all answered too soon");
   read_reg(ADDR_STATUS, status);
   if (status[1]) fail($sformatf("STATUS 0x%08h after the clear-all", status));
@@ -80,11 +86,11 @@ endtask
 
 // Record FIFO full with the sink held: the credit stops messages, then a replace and a command
 task automatic test_book_fifo_full();
-  longint      base;
-  int          ticket;
-  int          writes_before;
-  logic [ 1:0] resp;
-  logic [31:0] status;
+  longint        base;
+  int            ticket;
+  int            writes_before;
+  logic   [ 1:0] resp;
+  logic   [31:0] status;
 
   // Eight publishing adds are taken and no more
   u_sink.hold();
@@ -94,8 +100,9 @@ task automatic test_book_fifo_full();
   end
   step(200);
   if (u_feed.accepted - base != longint'(FIFO_DEPTH)) begin
-    fail($sformatf("%0d messages taken with the sink held, expected %0d",
-                   u_feed.accepted - base, FIFO_DEPTH));
+    fail($sformatf(
+         "%0d messages taken with the sink held, expected %0d", u_feed.accepted - base, FIFO_DEPTH
+         ));
   end
   for (int n = 0; n < 40; n++) begin
     if (msg_ready) fail("msg_ready_o high with no credit left");
@@ -182,7 +189,7 @@ task automatic test_book_registers();
   msg = add_msg(202, SIDE_ASK, 64'h2_0003, 32'd300, 32'd5);
   msg.feed_seq = u_feed.next_seq + 5;
   u_feed.push_raw(msg);
-  msg.feed_seq = u_feed.next_seq;
+  msg.feed_seq  = u_feed.next_seq;
   msg.reference = 64'h2_0004;
   u_feed.push_raw(msg);
   u_feed.next_seq += 6;
@@ -222,9 +229,9 @@ endtask
 
 // Query results in every state, a query right behind a message, and commands in the sweep
 task automatic test_book_query();
-  logic [ 1:0] resp;
-  logic [31:0] value;
-  longint      handshake;
+  logic   [ 1:0] resp;
+  logic   [31:0] value;
+  longint        handshake;
 
   // An instrument never used
   query(300, "untouched instrument");

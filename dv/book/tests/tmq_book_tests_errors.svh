@@ -10,7 +10,7 @@ endtask
 
 // Duplicate add, over-reduce, unknown references of every kind, and mismatched instruments
 task automatic test_book_outcomes();
-  int mark;
+  int   mark;
   msg_t msg;
 
   // A duplicate add empties the view and leaves the level book alone
@@ -56,8 +56,15 @@ task automatic test_book_outcomes();
   for (int kind = 1; kind <= 4; kind++) begin
     seed_book(20 + kind, 64'h2100 + 64'(16 * kind), 32'd400);
     mark = predicted();
-    msg = make_msg(msg_kind_e'(kind), 20 + kind, SIDE_BID, 64'hDEAD_0000 + 64'(kind),
-                   64'hBEEF_0000, 32'd401, 32'd3);
+    msg = make_msg(
+        msg_kind_e'(kind),
+        20 + kind,
+        SIDE_BID,
+        64'hDEAD_0000 + 64'(kind),
+        64'hBEEF_0000,
+        32'd401,
+        32'd3
+    );
     send(msg);
     expect_outcome(OUTCOME_UNKNOWN, $sformatf("unknown reference of kind %0d", kind));
     settle();
@@ -160,15 +167,16 @@ task automatic test_book_table_full();
 
   // A replace from a way into the full set 200 has no room
   mark = predicted();
-  send(replace_msg(40, reference_in_set(100, 0, SET_BITS), reference_in_set(200, 4, SET_BITS),
-                   32'd499, 32'd3));
+  send(replace_msg(
+       40, reference_in_set(100, 0, SET_BITS), reference_in_set(200, 4, SET_BITS), 32'd499, 32'd3));
   expect_outcome(OUTCOME_TABLE_FULL, "replace with no room");
   settle();
   query(40, "after the replace with no room");
 
   // A replace from the stash into set 200 takes the stash entry it frees
-  send(replace_msg(40, reference_in_set(100, 12, SET_BITS), reference_in_set(200, 5, SET_BITS),
-                   32'd498, 32'd3));
+  send(replace_msg(
+       40, reference_in_set(100, 12, SET_BITS), reference_in_set(200, 5, SET_BITS), 32'd498, 32'd3
+       ));
   expect_outcome(OUTCOME_REPLACED, "replace from the stash into a full set");
   send(add_msg(41, SIDE_ASK, reference_in_set(200, 6, SET_BITS), 32'd801, 32'd2));
   expect_outcome(OUTCOME_TABLE_FULL, "add to set 200 with the stash full");
@@ -179,8 +187,8 @@ task automatic test_book_table_full();
   // A clear frees every way and stash entry of the instrument
   send(clear_msg(40));
   for (int k = 0; k < 20; k++) begin
-    void'(push(add_msg(42, SIDE_BID, reference_in_set(100, 100 + k, SET_BITS),
-                       32'd300 + 32'(k % 3), 32'd1)));
+    void'(push(add_msg(42, SIDE_BID, reference_in_set(100, 100 + k, SET_BITS), 32'd300 + 32'(k % 3),
+                       32'd1)));
   end
   settle();
   expect_outcome(OUTCOME_STORED, "set 100 refilled after the clear");

@@ -58,8 +58,7 @@ task automatic test_book_ranked_bid();
               "three ranked levels again");
   send(delete_msg(60, 64'hB106));
   settle();
-  expect_last(record_of(60, 32'd23, '{0, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0}),
-              "degraded again");
+  expect_last(record_of(60, 32'd23, '{0, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0}), "degraded again");
 
   // Draining the unranked quantity ends degraded too
   mark = predicted();
@@ -126,8 +125,8 @@ task automatic test_book_ranked_ask();
   send(delete_msg(61, 64'hC202));
   send(delete_msg(61, 64'hC10F));
   settle();
-  expect_last(record_of(61, model.seq_num[61], '{2900, 5, 0, 0, 0, 0},
-                        '{3065, 20, 3070, 22, 0, 0}), "unranked quantity drained");
+  expect_last(record_of(61, model.seq_num[61], '{2900, 5, 0, 0, 0, 0}, '{3065, 20, 3070, 22, 0, 0}),
+              "unranked quantity drained");
   query(61, "recovered");
 endtask
 
@@ -177,8 +176,7 @@ task automatic test_book_replace_moves();
   send(replace_msg(70, 64'hDEAD, 64'hD026, 32'd105, 32'd1));
   expect_outcome(OUTCOME_UNKNOWN, "replace of an unknown order");
   settle();
-  expect_last(record_of(70, 32'd9, '{0, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0}),
-              "unknown replace");
+  expect_last(record_of(70, 32'd9, '{0, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0}), "unknown replace");
   query(70, "after the unknown replace");
   if (model.is_live(64'hD026)) fail("new order of an unknown replace stored");
 

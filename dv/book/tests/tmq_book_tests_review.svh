@@ -5,8 +5,8 @@
 // Half the traffic on one instrument, and operations on one set, must also keep one message
 // every two cycles with the one-at-a-time result.
 task automatic test_book_review_b1();
-  logic [63:0] reference;
-  longint      spacing;
+  logic   [63:0] reference;
+  longint        spacing;
 
   // Every slot on instrument 7, each operation touching the order or level of the one before
   u_feed.forget();
@@ -20,24 +20,30 @@ task automatic test_book_review_b1();
   drain();
   for (int n = 1; n < u_feed.handshake_cycles.size(); n++) begin
     spacing = u_feed.handshake_cycles[n] - u_feed.handshake_cycles[n-1];
-    if (spacing != 2) fail($sformatf("message %0d on one instrument taken %0d cycles after the last",
-                                     n, spacing));
+    if (spacing != 2)
+      fail($sformatf("message %0d on one instrument taken %0d cycles after the last", n, spacing));
   end
   settle();
-  note($sformatf("%0d messages on instrument 7 at one every two cycles",
-                 u_feed.handshake_cycles.size()));
+  note($sformatf(
+       "%0d messages on instrument 7 at one every two cycles", u_feed.handshake_cycles.size()));
 
   // Half the traffic on instrument 7
   u_feed.forget();
   for (int i = 0; i < 40; i++) begin
-    void'(push(add_msg(7, (i % 2 == 0) ? SIDE_BID : SIDE_ASK, 64'h7_2000 + 64'(i),
-                       (i % 2 == 0) ? 32'(90 + i % 7) : 32'(120 - i % 7), 32'(1 + i))));
+    void'(push(
+        add_msg(
+            7,
+            (i % 2 == 0) ? SIDE_BID : SIDE_ASK,
+            64'h7_2000 + 64'(i),
+            (i % 2 == 0) ? 32'(90 + i % 7) : 32'(120 - i % 7),
+            32'(1 + i))
+    ));
     void'(push(add_msg(20 + i % 30, SIDE_BID, 64'h7_3000 + 64'(i), 32'(50 + i), 32'd2)));
   end
   drain();
   if (u_feed.handshake_cycles[$] - u_feed.handshake_cycles[0] != 2 * 79) begin
-    fail($sformatf("80 messages took %0d cycles", u_feed.handshake_cycles[$] -
-                                                      u_feed.handshake_cycles[0]));
+    fail($sformatf(
+         "80 messages took %0d cycles", u_feed.handshake_cycles[$] - u_feed.handshake_cycles[0]));
   end
   settle();
 
@@ -52,8 +58,8 @@ task automatic test_book_review_b1();
   drain();
   for (int n = 1; n < u_feed.handshake_cycles.size(); n++) begin
     spacing = u_feed.handshake_cycles[n] - u_feed.handshake_cycles[n-1];
-    if (spacing != 2) fail($sformatf("message %0d on one set taken %0d cycles after the last",
-                                     n, spacing));
+    if (spacing != 2)
+      fail($sformatf("message %0d on one set taken %0d cycles after the last", n, spacing));
   end
   settle();
   query(7, "instrument 7");
@@ -72,8 +78,7 @@ task automatic test_book_review_b2();
   void'(push(add_msg(7, SIDE_BID, 64'h8003, 32'd97, 32'd10)));
   for (int n = 0; n < 38; n++) void'(push(execute_msg(7, 64'h8000, 32'd1)));
   settle();
-  expect_last(record_of(7, 32'd41, '{100, 962, 99, 10, 98, 10}, '{0, 0, 0, 0, 0, 0}),
-              "41 records");
+  expect_last(record_of(7, 32'd41, '{100, 962, 99, 10, 98, 10}, '{0, 0, 0, 0, 0, 0}), "41 records");
 
   // The two adds in consecutive slots
   mark = predicted();
@@ -137,8 +142,8 @@ task automatic test_book_review_b3();
   query(7, "after the replaces");
   note($sformatf("worst replace latency %0d cycles", worst_replace_latency));
   if (worst_replace_latency > int'(REPLACE_LATENCY_LIMIT)) begin
-    fail($sformatf("replace latency %0d cycles, limit %0d", worst_replace_latency,
-                   REPLACE_LATENCY_LIMIT));
+    fail($sformatf(
+         "replace latency %0d cycles, limit %0d", worst_replace_latency, REPLACE_LATENCY_LIMIT));
   end
 endtask
 
@@ -167,8 +172,9 @@ task automatic test_book_review_b4();
   for (int n = mark; n < predicted(); n++) begin
     if (predicted_log[n].instrument == 7) begin
       found++;
-      if (predicted_log[n] != record_of(7, 32'd1001, '{0, 0, 0, 0, 0, 0},
-                                        '{0, 0, 0, 0, 0, 0})) begin
+      if (predicted_log[n] != record_of(
+              7, 32'd1001, '{0, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0}
+          )) begin
         fail($sformatf("clear-all record %s", record_text(predicted_log[n])));
       end
     end
@@ -186,11 +192,11 @@ endtask
 // FIFO entry: its halves must publish one record, not two. With message ready low, a clear
 // command and a waiting message compete for that one entry, and only one may enter.
 task automatic test_book_review_b5();
-  longint      base;
-  int          ticket;
-  int          writes_before;
-  int          entered;
-  logic [ 1:0] resp;
+  longint       base;
+  int           ticket;
+  int           writes_before;
+  int           entered;
+  logic   [1:0] resp;
 
   // Books for the replace and the clear to change
   void'(push(add_msg(7, SIDE_BID, 64'hB000, 32'd100, 32'd5)));
@@ -209,8 +215,8 @@ task automatic test_book_review_b5();
   void'(push(add_msg(170, SIDE_ASK, 64'hB200, 32'd60, 32'd1)));
   step(200);
   if (u_feed.accepted - base != 1) begin
-    fail($sformatf("%0d messages taken for the last FIFO entry, expected 1",
-                   u_feed.accepted - base));
+    fail($sformatf("%0d messages taken for the last FIFO entry, expected 1", u_feed.accepted - base
+         ));
   end
   u_sink.set_ready();
   drain();

@@ -17,11 +17,21 @@ task automatic test_book_backpressure();
   for (int n = 0; n < 600; n++) begin
     draw = $urandom_range(0, 99);
     if (draw < 45 || live.size() < 4) begin
-      reference = 64'h40_0000 + 64'(n);
+      reference  = 64'h40_0000 + 64'(n);
       instrument = 400 + $urandom_range(0, 5);
-      quantity = $urandom_range(1, 9);
-      void'(push(add_msg(instrument, side_e'($urandom_range(0, 1)), reference,
-                         32'($urandom_range(90, 110)), 32'(quantity))));
+      quantity   = $urandom_range(1, 9);
+      void'(push(
+          add_msg(
+              instrument,
+              side_e'($urandom_range(
+                  0, 1
+              )),
+              reference,
+              32'($urandom_range(
+                  90, 110
+              )),
+              32'(quantity))
+      ));
       live.push_back(reference);
       remaining[reference] = quantity;
       owner[reference] = instrument;
@@ -39,8 +49,10 @@ task automatic test_book_backpressure();
       end else begin
         new_reference = 64'h50_0000 + 64'(n);
         quantity = $urandom_range(1, 9);
-        void'(push(replace_msg(instrument, reference, new_reference,
-                               32'($urandom_range(90, 110)), 32'(quantity))));
+        void'(push(
+            replace_msg(
+                instrument, reference, new_reference, 32'($urandom_range(90, 110)), 32'(quantity))
+        ));
         live[pick] = new_reference;
         remaining[new_reference] = quantity;
         owner[new_reference] = instrument;
@@ -70,13 +82,13 @@ endtask
 
 // Counter reads during traffic see every event 16 cycles older than their handshake
 task automatic test_book_counters_in_traffic();
-  logic [31:0] history[longint][2];
-  logic [31:0] value;
-  logic [ 1:0] resp;
-  longint      handshake;
-  int          ticket;
-  int          index;
-  bit          recording;
+  logic   [31:0] history   [longint][2];
+  logic   [31:0] value;
+  logic   [ 1:0] resp;
+  longint        handshake;
+  int            ticket;
+  int            index;
+  bit            recording;
 
   // Keep the model's counts of adds and records by cycle
   recording = 1'b1;
@@ -94,14 +106,20 @@ task automatic test_book_counters_in_traffic();
   end
   step(20);
   for (int r = 0; r < 40; r++) begin
-    index = (r % 2 == 0) ? int'(COUNT_ADD) : int'(COUNT_RECORDS);
+    index  = (r % 2 == 0) ? int'(COUNT_ADD) : int'(COUNT_RECORDS);
     ticket = u_axi.reads_issued;
     u_axi.read(ADDR_COUNTERS + 12'(4 * index), value, resp);
     handshake = u_axi.read_cycle_of[ticket];
     if (history.exists(handshake - 16) && history.exists(handshake)) begin
       if (value < history[handshake-16][r%2] || value > history[handshake][r%2]) begin
-        fail($sformatf("counter %0d reads %0d at handshake %0d, model %0d to %0d", index,
-                       value, handshake, history[handshake-16][r%2], history[handshake][r%2]));
+        fail($sformatf(
+             "counter %0d reads %0d at handshake %0d, model %0d to %0d",
+             index,
+             value,
+             handshake,
+             history[handshake-16][r%2],
+             history[handshake][r%2]
+             ));
       end
     end else begin
       fail($sformatf("no model history around cycle %0d", handshake));
