@@ -158,6 +158,47 @@ task automatic test_book_saturation();
   query(420, "saturation");
 endtask
 
+// Clear and query commands written at every offset around a replace of their instrument
+task automatic test_book_command_meets_replace();
+  logic [63:0] reference;
+  int          ticket;
+  logic [ 1:0] resp;
+
+  for (int k = 0; k < 16; k++) begin
+    reference = 64'h80_0000 + 64'(16 * k);
+    void'(push(clear_msg(430)));
+    void'(push(add_msg(430, SIDE_BID, reference, 32'(100 + k), 32'd5)));
+    void'(push(add_msg(430, SIDE_ASK, reference + 64'h1, 32'(200 + k), 32'd5)));
+    settle(4);
+
+    // Query at this offset, then clear around the next replace
+    void'(push(replace_msg(430, reference, reference + 64'h2, 32'(101 + k), 32'd6)));
+    step(k);
+    query(430, $sformatf("query %0d cycles after a replace", k));
+    settle(4);
+    if (k < 4) begin
+      ticket = u_axi.write_start(ADDR_CLEAR, 32'd430);
+      step(k);
+      void'(push(replace_msg(430, reference + 64'h2, reference + 64'h3, 32'(102 + k), 32'd7)));
+    end else begin
+      void'(push(replace_msg(430, reference + 64'h2, reference + 64'h3, 32'(102 + k), 32'd7)));
+      step(k - 4);
+      ticket = u_axi.write_start(ADDR_CLEAR, 32'd430);
+    end
+    u_axi.write_wait(ticket, resp);
+    if (resp != RESP_OKAY) fail($sformatf("CLEAR answered %0d", resp));
+    settle(4);
+    note($sformatf(
+         "CLEAR taken %0d cycles after the replace: %s",
+         u_axi.write_cycle_of[ticket] - u_feed.handshake_cycles[$],
+         model.instrument_text(
+             430
+         )
+         ));
+  end
+endtask
+
 `BOOK_TEST("book_backpressure", test_book_backpressure)
 `BOOK_TEST("book_counters_in_traffic", test_book_counters_in_traffic)
 `BOOK_TEST("book_saturation", test_book_saturation)
+`BOOK_TEST("book_command_meets_replace", test_book_command_meets_replace)
