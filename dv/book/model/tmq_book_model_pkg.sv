@@ -87,7 +87,7 @@ package tmq_book_model_pkg;
     return side.unranked != 0 && side.count < 3;
   endfunction
 
-  // Insert a new level in price order; the caller has made room
+  // Insert a new level in price order into a side with room
   function automatic side_t side_insert(side_t side, price_t price, aggregate_t quantity);
     int unsigned position;
     position = side.count;
@@ -565,7 +565,7 @@ package tmq_book_model_pkg;
 
     // Messages
 
-    // Take one message that handshaked; records go to published
+    // Take one message that handshaked, leaving its record in published
     function void message(msg_t msg);
       int          diff;
       int unsigned kind;
@@ -761,7 +761,7 @@ package tmq_book_model_pkg;
 
     // Register commands
 
-    // Refusal that the model can tell; one written during the sweep is refused as well
+    // Refusal that the model can tell, besides a command written during the sweep
     function bit command_refused(logic [11:0] address, logic [31:0] data);
       if (address == ADDR_CLEAR || address == ADDR_QUERY) begin
         return int'(data[INSTR_W-1:0]) >= int'(cfg.instruments);

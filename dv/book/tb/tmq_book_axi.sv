@@ -156,7 +156,7 @@ module tmq_book_axi (
     end
   end
 
-  // Queue a write without waiting; the ticket names it to write_wait
+  // Queue a write and return its ticket for write_wait
   function automatic int write_start(logic [11:0] address, logic [31:0] data);
     int ticket;
     ticket = writes_issued++;

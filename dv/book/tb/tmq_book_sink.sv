@@ -79,7 +79,7 @@ module tmq_book_sink
     stall_left = cycles;
   endfunction
 
-  // Ready low until set_ready or set_random; takes effect from the next cycle
+  // Hold ready low until set_ready or set_random
   task automatic hold();
     mode = SINK_HOLD;
     @(negedge clk);

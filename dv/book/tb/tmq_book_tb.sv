@@ -163,7 +163,7 @@ module tmq_book_tb;
   longint        deadline = 200000;
   bit            finished = 1'b0;
 
-  // Entries in entry order that the model has not taken yet; a command waits for its response
+  // Entries in entry order that the model has not taken yet, a command until its response
   typedef struct {
     bit          command;
     msg_t        msg;
@@ -473,7 +473,7 @@ module tmq_book_tb;
 
   // Messages
 
-  // Queue a message behind the others; the feed stamps its sequence number
+  // Queue a message with the next feed sequence number
   function automatic msg_t push(msg_t msg, int unsigned idle = 0);
     return u_feed.queue_message(msg, idle);
   endfunction
@@ -591,7 +591,7 @@ module tmq_book_tb;
     end
   endtask
 
-  // Compare STATUS, ERROR and every counter with the model; call settle() first
+  // Compare STATUS, ERROR and every counter with the model after settle()
   task automatic check_registers(input string what);
     check_reg(ADDR_STATUS, {what, ", STATUS"});
     check_reg(ADDR_ERROR, {what, ", ERROR"});

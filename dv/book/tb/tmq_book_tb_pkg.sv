@@ -136,21 +136,4 @@ package tmq_book_tb_pkg;
     );
   endfunction
 
-  // Record that a test expects, sequence number included
-  function automatic book_t make_record(int unsigned instrument, logic [31:0] seq_num,
-                                        price_t bid_price[3], quantity_t bid_quantity[3],
-                                        price_t ask_price[3], quantity_t ask_quantity[3]);
-    book_t record;
-    record = '0;
-    record.instrument = INSTR_W'(instrument);
-    record.seq_num = seq_num;
-    for (int i = 0; i < 3; i++) begin
-      record.bid[i].price = bid_price[i];
-      record.bid[i].quantity = bid_quantity[i];
-      record.ask[i].price = ask_price[i];
-      record.ask[i].quantity = ask_quantity[i];
-    end
-    return record;
-  endfunction
-
 endpackage

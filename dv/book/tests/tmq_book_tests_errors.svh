@@ -197,7 +197,7 @@ task automatic test_book_table_full();
   check_registers("table full");
 endtask
 
-// Unknown kinds and zero quantities are dropped; a delete or clear needs no quantity
+// Unknown kinds and zero quantities are dropped, and a delete or clear needs no quantity
 task automatic test_book_drops();
   int   mark;
   msg_t msg;

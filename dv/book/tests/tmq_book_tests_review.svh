@@ -99,7 +99,7 @@ task automatic test_book_review_b3();
 
   worst_replace_latency = -1;
 
-  // Bid 100, ask 102 from one order; the replace keeps the price with a new quantity
+  // Keep the price of the only ask with a new quantity
   void'(push(add_msg(7, SIDE_BID, 64'h9000, 32'd100, 32'd5)));
   void'(push(add_msg(7, SIDE_ASK, 64'h9100, 32'd102, 32'd10)));
   settle();
