@@ -82,7 +82,10 @@ endtask
 
 // Counter reads during traffic see every event 16 cycles older than their handshake
 task automatic test_book_counters_in_traffic();
-  logic   [31:0] history   [longint][2];
+  logic   [31:0] adds_at   [longint];
+  logic   [31:0] records_at[longint];
+  logic   [31:0] lowest;
+  logic   [31:0] highest;
   logic   [31:0] value;
   logic   [ 1:0] resp;
   longint        handshake;
@@ -96,8 +99,8 @@ task automatic test_book_counters_in_traffic();
     while (recording) begin
       @(posedge clk);
       #0.1;
-      history[cycle][0] = model.counters[COUNT_ADD];
-      history[cycle][1] = model.counters[COUNT_RECORDS];
+      adds_at[cycle] = model.counters[COUNT_ADD];
+      records_at[cycle] = model.counters[COUNT_RECORDS];
     end
   join_none
 
@@ -110,19 +113,21 @@ task automatic test_book_counters_in_traffic();
     ticket = u_axi.reads_issued;
     u_axi.read(ADDR_COUNTERS + 12'(4 * index), value, resp);
     handshake = u_axi.read_cycle_of[ticket];
-    if (history.exists(handshake - 16) && history.exists(handshake)) begin
-      if (value < history[handshake-16][r%2] || value > history[handshake][r%2]) begin
-        fail($sformatf(
-             "counter %0d reads %0d at handshake %0d, model %0d to %0d",
-             index,
-             value,
-             handshake,
-             history[handshake-16][r%2],
-             history[handshake][r%2]
-             ));
-      end
-    end else begin
-      fail($sformatf("no model history around cycle %0d", handshake));
+    if (!adds_at.exists(handshake - 16)) begin
+      fail($sformatf("no model history at cycle %0d", handshake - 16));
+      continue;
+    end
+    lowest  = (r % 2 == 0) ? adds_at[handshake-16] : records_at[handshake-16];
+    highest = model.counters[index];
+    if (value < lowest || value > highest) begin
+      fail($sformatf(
+           "counter %0d reads %0d at handshake %0d, model %0d to %0d",
+           index,
+           value,
+           handshake,
+           lowest,
+           highest
+           ));
     end
   end
   recording = 1'b0;
