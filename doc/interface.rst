@@ -1688,9 +1688,11 @@ takes S cycles at most (4,096 at the default size).
 Counting the first cycle after the rising edge of ``rst_ni`` as cycle 0:
 
 * While ``rst_ni`` is low, every ready and valid output of the builder is low.
-* ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` can be high from cycle 3. Reads
-  return normally during the sweep. A command written during the sweep gets SLVERR and does
-  nothing (`Builder commands`_).
+* No AXI ready is high before cycle 2. ``s_axi_arready`` is high from cycle 2 while no read is
+  waiting. ``s_axi_awready`` and ``s_axi_wready`` rise together for one cycle, the cycle after
+  the one in which ``s_axi_awvalid`` and ``s_axi_wvalid`` are both high, so a write held valid
+  through reset is accepted in cycle 3. Reads return normally during the sweep. A command
+  written during the sweep gets SLVERR and does nothing (`Builder commands`_).
 * ``msg_ready_o`` stays low until the sweep has ended and rises no later than cycle S + 16.
   STATUS bit 0 reads 1 from the cycle in which ``msg_ready_o`` first rises. A message held
   valid through the sweep is accepted in the first cycle in which ``msg_ready_o`` is high.
@@ -2040,8 +2042,10 @@ Rate, slots and credit
 
 The pipeline starts an operation in the first cycle of a slot, and slots begin every other
 cycle at a fixed phase. ``msg_ready_o`` is high only in the first cycle of a slot, so the
-builder accepts at most one message every two cycles, and after a replace it accepts nothing
-for the three cycles that follow (the add half takes the next slot). With ``book_ready_i``
+builder accepts at most one message every two cycles, and after a replace that enters the
+pipeline it accepts nothing for the three cycles that follow (the add half takes the next
+slot). A replace that the checks of `Feed sequence and message checks`_ drop takes one slot
+only. With ``book_ready_i``
 high and no command waiting, ``msg_ready_o`` is high in every slot after the sweep, so one
 message every two cycles and one replace every four are sustained whatever the mix of
 instruments, sets and kinds.
