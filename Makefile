@@ -26,9 +26,11 @@ BOOK_TOP := tmq_book_top
 BOOK_TB_TOP := tmq_book_tb
 BOOK_ONLY_SOURCES = $(filter-out $(shell grep -v '^//' $(RTL_F)),$(shell grep -v '^//' $(BOOK_RTL_F)))
 LEVELS_TB_TOP := tmq_book_levels_tb
-LEVELS_SOURCES := -f $(BOOK_RTL_F) -f $(MACROS_F) dv/unit/tmq_book_levels_tb.sv
+BOOK_MODEL := dv/book/model/tmq_book_model_pkg.sv
+LEVELS_SOURCES := -f $(BOOK_RTL_F) -f $(MACROS_F) $(BOOK_MODEL) dv/unit/tmq_book_levels_tb.sv
 CHAIN_TB_TOP := tmq_book_chain_tb
-CHAIN_SOURCES = -f $(RTL_F) $(BOOK_ONLY_SOURCES) -f $(MACROS_F) dv/book/chain/tmq_book_chain_tb.sv
+CHAIN_SOURCES = -f $(RTL_F) $(BOOK_ONLY_SOURCES) -f $(MACROS_F) dv/model/tmq_model_pkg.sv $(BOOK_MODEL) \
+  dv/tb/tmq_tb_pkg.sv dv/tb/tmq_order_entry.sv dv/tb/tmq_axi_master.sv dv/book/chain/tmq_book_chain_tb.sv
 
 # Unit testbenches, each top with its sources; the chain bench runs the builder into the engine
 UNIT_TOPS := $(RECIP_TB_TOP) $(TOKENS_TB_TOP) $(REPLAY_TB_TOP) $(LEVELS_TB_TOP) $(CHAIN_TB_TOP)
