@@ -6,12 +6,21 @@
 lint_off -rule ASCRANGE -file "*rtl/tmq_pkg.sv"
 lint_off -rule ASCRANGE -file "*rtl/tmq_book_pkg.sv"
 
+// The builder's records name their fields after the feed (reference, delete), which only
+// clash with C++ words, and Verilator renames them in its generated code
+lint_off -rule SYMRSVDWORD -file "*rtl/tmq_book_*.sv" -match "*'reference'*"
+lint_off -rule SYMRSVDWORD -file "*rtl/tmq_book_pkg.sv" -match "*'delete'*"
+
 // The last synchronizer flop drives the engine's asynchronous resets, and the first feeds it as data
 lint_off -rule SYNCASYNCNET -file "*rtl/tmq_reset_sync.sv"
 
 // Every build reads the package whole, and a build with one unit leaves most constants unread
 lint_off -rule UNUSEDPARAM -file "*rtl/tmq_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/tmq_book_pkg.sv"
+
+// The builder's register slave ignores protection and strobes, since every write is a full word
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tmq_book_config.sv" -match "*'s_axi_*prot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tmq_book_config.sv" -match "*'s_axi_wstrb'*"
 
 // Testbench monitors keep their own bookkeeping with blocking assignments at the clock edge,
 // and no design logic reads those variables
