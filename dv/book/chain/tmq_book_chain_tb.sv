@@ -3,6 +3,10 @@
 module tmq_book_chain_tb;
   timeunit 1ns; timeprecision 1ps;
 
+  // The bench ignores the outputs it checks nothing about, and instrument arguments are plain
+  // integers of which the low bits count
+  /* verilator lint_off UNUSEDSIGNAL */
+
   import tmq_tb_pkg::*;
 
   typedef tmq_book_pkg::msg_t msg_t;
@@ -209,6 +213,14 @@ module tmq_book_chain_tb;
       .rresp  (book_rresp)
   );
 
+  // Order that the random feed holds resting
+  typedef struct {
+    longint              reference;
+    tmq_book_pkg::side_e side;
+    logic [31:0]         price;
+    logic [31:0]         quantity;
+  } resting_t;
+
   // Feed and expectations
   msg_t feed_queue[$];
   logic [31:0] feed_seq = 0;
@@ -223,8 +235,11 @@ module tmq_book_chain_tb;
   // Results
   string phase = "start";
   int unsigned checks = 0;
+  int unsigned record_checks = 0;
+  int unsigned request_checks = 0;
   int unsigned mismatches = 0;
   longint records_seen = 0;
+  longint empty_records = 0;
   longint requests_seen = 0;
   int passed = 0;
   int failed = 0;
@@ -301,7 +316,8 @@ module tmq_book_chain_tb;
   always @(posedge clk) begin
     if (rst_ni && record_valid && record_ready) begin
       records_seen++;
-      checks++;
+      if (record_data.bid[0].quantity == 0 && record_data.ask[0].quantity == 0) empty_records++;
+      record_checks++;
       if (expected_records.size() == 0) begin
         mismatch($sformatf("record with none expected: %s", record_text(record_data)));
       end else begin
@@ -323,7 +339,7 @@ module tmq_book_chain_tb;
         longint key;
         book_t  book;
         key = record_key(req_data.instrument, req_data.seq_num);
-        checks++;
+        request_checks++;
         if (!record_by_key.exists(key)) begin
           mismatch($sformatf("request from no record the builder sent: %s", req_text(req_data)));
         end else begin
@@ -348,6 +364,13 @@ module tmq_book_chain_tb;
   end
 
   // Message builders
+
+  // Price on a side of the mid, from one to range increments away
+  function automatic logic [31:0] away_from(logic [31:0] mid, tmq_book_pkg::side_e side,
+                                            int unsigned range);
+    if (side == tmq_book_pkg::SIDE_BID) return mid - 32'($urandom_range(range, 1));
+    return mid + 32'($urandom_range(range, 1));
+  endfunction
 
   function automatic msg_t make_msg(tmq_book_pkg::msg_kind_e kind, int unsigned instrument,
                                     tmq_book_pkg::side_e side, longint reference,
@@ -398,7 +421,7 @@ module tmq_book_chain_tb;
     longint waited;
     quiet_since = clock_count;
     waited = 0;
-    while (clock_count - quiet_since < QUIET_CYCLES && waited < 400000) begin
+    while (clock_count - quiet_since < longint'(QUIET_CYCLES) && waited < 400000) begin
       @(negedge clk);
       waited++;
       if (feed_queue.size() != 0 || msg_valid || record_valid || req_valid || ack_valid ||
@@ -406,7 +429,7 @@ module tmq_book_chain_tb;
         quiet_since = clock_count;
       end
     end
-    if (clock_count - quiet_since < QUIET_CYCLES) mismatch("traffic never settled");
+    if (clock_count - quiet_since < longint'(QUIET_CYCLES)) mismatch("traffic never settled");
   endtask
 
   // Reset both blocks together and wait for both to take traffic
@@ -510,19 +533,25 @@ module tmq_book_chain_tb;
     phase = name;
     mismatches = 0;
     checks = 0;
+    record_checks = 0;
+    request_checks = 0;
     $display("[%0d] chain: %s", clock_count, name);
   endtask
 
   task automatic end_phase();
     settle();
+    checks += record_checks + request_checks;
+    record_checks  = 0;
+    request_checks = 0;
     checks++;
     if (expected_records.size() != 0) begin
       mismatch($sformatf("%0d predicted records never arrived", expected_records.size()));
     end
     check_quotes();
     $display(
-        "[%0d] chain: %s: %0d messages, %0d records, %0d requests, %0d checks, %0d mismatches",
-        clock_count, phase, messages_accepted, records_seen, requests_seen, checks, mismatches);
+        "[%0d] chain: %s: %0d messages, %0d records (%0d empty), %0d requests, %0d checks, %0d mismatches",
+        clock_count, phase, messages_accepted, records_seen, empty_records, requests_seen, checks,
+        mismatches);
     if (mismatches == 0 && checks != 0) passed++;
     else failed++;
   endtask
@@ -532,9 +561,9 @@ module tmq_book_chain_tb;
     start_phase("directed books");
 
     // Instrument 3: three levels a side, then trades at the touch
-    for (int l = 0; l < 4; l++) begin
-      add(3, tmq_book_pkg::SIDE_BID, 300 + l, 32'(10000 - 2 * l), 32'(100 + l));
-      add(3, tmq_book_pkg::SIDE_ASK, 310 + l, 32'(10010 + 2 * l), 32'(200 + l));
+    for (longint l = 0; l < 4; l++) begin
+      add(3, tmq_book_pkg::SIDE_BID, longint'(300 + l), 32'(10000 - 2 * l), 32'(100 + l));
+      add(3, tmq_book_pkg::SIDE_ASK, longint'(310 + l), 32'(10010 + 2 * l), 32'(200 + l));
     end
     add(3, tmq_book_pkg::SIDE_BID, 320, 32'd10000, 32'd50);
     reduce(tmq_book_pkg::KIND_EXECUTE, 3, 300, 32'd40);
@@ -543,24 +572,24 @@ module tmq_book_chain_tb;
     reduce(tmq_book_pkg::KIND_DELETE, 3, 303, '0);
 
     // Instrument 7: a replace at the same price, then the book is cleared
-    for (int l = 0; l < 3; l++) begin
-      add(7, tmq_book_pkg::SIDE_BID, 700 + l, 32'(5000 - l), 32'd30);
-      add(7, tmq_book_pkg::SIDE_ASK, 710 + l, 32'(5004 + l), 32'd30);
+    for (longint l = 0; l < 3; l++) begin
+      add(7, tmq_book_pkg::SIDE_BID, longint'(700 + l), 32'(5000 - l), 32'd30);
+      add(7, tmq_book_pkg::SIDE_ASK, longint'(710 + l), 32'(5004 + l), 32'd30);
     end
     replace(7, 710, 720, 32'd5004, 32'd45);
     clear_message(7);
 
     // Instrument 12: a delete of an unknown order makes it inexact
-    for (int l = 0; l < 3; l++) begin
-      add(12, tmq_book_pkg::SIDE_BID, 1200 + l, 32'(800 - l), 32'd5);
-      add(12, tmq_book_pkg::SIDE_ASK, 1210 + l, 32'(806 + l), 32'd5);
+    for (longint l = 0; l < 3; l++) begin
+      add(12, tmq_book_pkg::SIDE_BID, longint'(1200 + l), 32'(800 - l), 32'd5);
+      add(12, tmq_book_pkg::SIDE_ASK, longint'(1210 + l), 32'(806 + l), 32'd5);
     end
     reduce(tmq_book_pkg::KIND_DELETE, 12, 1299, '0);
 
     // Instrument 20: executes that empty the best ask, then a replace that moves the best bid
-    for (int l = 0; l < 3; l++) begin
-      add(20, tmq_book_pkg::SIDE_BID, 2000 + l, 32'(20000 - 5 * l), 32'd70);
-      add(20, tmq_book_pkg::SIDE_ASK, 2010 + l, 32'(20020 + 5 * l), 32'd70);
+    for (longint l = 0; l < 3; l++) begin
+      add(20, tmq_book_pkg::SIDE_BID, longint'(2000 + l), 32'(20000 - 5 * l), 32'd70);
+      add(20, tmq_book_pkg::SIDE_ASK, longint'(2010 + l), 32'(20020 + 5 * l), 32'd70);
     end
     add(20, tmq_book_pkg::SIDE_ASK, 2013, 32'd20040, 32'd10);
     reduce(tmq_book_pkg::KIND_EXECUTE, 20, 2010, 32'd30);
@@ -573,9 +602,9 @@ module tmq_book_chain_tb;
   // A clear command through the builder's configuration port, in the middle of traffic
   task automatic phase_clear_command();
     start_phase("clear command");
-    for (int l = 0; l < 3; l++) begin
-      add(25, tmq_book_pkg::SIDE_BID, 2500 + l, 32'(3000 - l), 32'd12);
-      add(25, tmq_book_pkg::SIDE_ASK, 2510 + l, 32'(3003 + l), 32'd12);
+    for (longint l = 0; l < 3; l++) begin
+      add(25, tmq_book_pkg::SIDE_BID, longint'(2500 + l), 32'(3000 - l), 32'd12);
+      add(25, tmq_book_pkg::SIDE_ASK, longint'(2510 + l), 32'(3003 + l), 32'd12);
     end
     settle();
     u_book_axi.write_ok(tmq_book_pkg::ADDR_CLEAR, 32'd25);
@@ -585,13 +614,17 @@ module tmq_book_chain_tb;
     end_phase();
   endtask
 
-  // Random adds, trades and replaces over the configured instruments
+  // Random adds, trades and replaces over a few instruments, as a correct feed sends them
   task automatic phase_random(int unsigned messages);
     longint next_reference;
-    longint live_references[4][$];
+    resting_t resting[4][$];
     int unsigned instruments[4];
+    logic [31:0] mids[4];
     start_phase("random traffic");
+
+    // Keep the mids of the directed books, so no book crosses
     instruments = '{3, 20, 31, 40};
+    mids = '{32'd10005, 32'd20010, 32'd41000, 32'd50000};
     next_reference = 100000;
     for (int unsigned n = 0; n < messages; n++) begin
       int unsigned slot;
@@ -601,35 +634,45 @@ module tmq_book_chain_tb;
       logic [31:0] mid;
       slot = $urandom_range(3);
       instrument = instruments[slot];
-      mid = 32'(10000 + instrument * 1000);
-      held = live_references[slot].size();
+      mid = mids[slot];
+      held = resting[slot].size();
       pick = $urandom_range(99);
-      if (pick < 45 || held < 4) begin
-        tmq_book_pkg::side_e side;
-        side = tmq_book_pkg::side_e'($urandom_range(1));
-        add(instrument, side, next_reference,
-            (side == tmq_book_pkg::SIDE_BID) ? mid - 32'($urandom_range(12, 1
-            )) : mid + 32'($urandom_range(12, 1)), 32'($urandom_range(80, 1)));
-        live_references[slot].push_back(next_reference);
-        next_reference++;
+
+      // Keep the books thin, so the touch moves often
+      if (held > 16 && pick < 40) pick += 40;
+      if (pick < 40 || held < 4) begin
+        resting_t order;
+        order.reference = next_reference++;
+        order.side = tmq_book_pkg::side_e'($urandom_range(1));
+        order.price = away_from(mid, order.side, 8);
+        order.quantity = 32'($urandom_range(80, 1));
+        add(instrument, order.side, order.reference, order.price, order.quantity);
+        resting[slot].push_back(order);
       end else begin
         int unsigned index;
-        longint reference;
-        index = $urandom_range(held - 1);
-        reference = live_references[slot][index];
-        if (pick < 65) begin
-          reduce(tmq_book_pkg::KIND_EXECUTE, instrument, reference, 32'($urandom_range(20, 1)));
-        end else if (pick < 75) begin
-          reduce(tmq_book_pkg::KIND_CANCEL, instrument, reference, 32'($urandom_range(20, 1)));
-        end else if (pick < 88) begin
-          reduce(tmq_book_pkg::KIND_DELETE, instrument, reference, '0);
-          live_references[slot].delete(index);
+        logic [31:0] amount;
+        index  = $urandom_range(held - 1);
+        amount = 32'($urandom_range(resting[slot][index].quantity, 1));
+        if (pick < 60) begin
+          reduce(tmq_book_pkg::KIND_EXECUTE, instrument, resting[slot][index].reference, amount);
+        end else if (pick < 70) begin
+          reduce(tmq_book_pkg::KIND_CANCEL, instrument, resting[slot][index].reference, amount);
+        end else if (pick < 85) begin
+          reduce(tmq_book_pkg::KIND_DELETE, instrument, resting[slot][index].reference, '0);
+          amount = resting[slot][index].quantity;
         end else begin
-          replace(instrument, reference, next_reference, mid + 32'($urandom_range(24)) - 32'd12,
-                  32'($urandom_range(80, 1)));
-          live_references[slot][index] = next_reference;
-          next_reference++;
+          resting_t order;
+          order = resting[slot][index];
+          order.reference = next_reference++;
+          if ($urandom_range(2) != 0) order.price = away_from(mid, order.side, 8);
+          order.quantity = 32'($urandom_range(80, 1));
+          replace(instrument, resting[slot][index].reference, order.reference, order.price,
+                  order.quantity);
+          resting[slot][index] = order;
+          amount = 0;
         end
+        if (amount == resting[slot][index].quantity) resting[slot].delete(index);
+        else resting[slot][index].quantity -= amount;
       end
       if ($urandom_range(9) == 0) begin
         repeat ($urandom_range(30, 1)) @(negedge clk);
@@ -663,5 +706,7 @@ module tmq_book_chain_tb;
     if (failed != 0) $error("chain test failed");
     $finish;
   end
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
