@@ -106,6 +106,9 @@ module tmq_book_levels_tb;
   string event_first_error[DUTS][EVENT_LATENCY_MAX+1];
   int unsigned events_seen[DUTS];
 
+  // Sequence number of the last record seen per instrument, 0 before the first
+  logic [31:0] last_seq_seen[DUTS][MAX_INSTRUMENTS];
+
   // Stimulus state per build
   order_t resting[DUTS][MAX_INSTRUMENTS][$];
   logic [31:0] mid_price[DUTS][MAX_INSTRUMENTS];
@@ -293,6 +296,7 @@ module tmq_book_levels_tb;
   always @(negedge clk) begin
     for (int index = 0; index < DUTS; index++) begin
       bit dut;
+      bit expected_at_hit;
       expect_t want;
       dut = 1'(index);
 
@@ -314,7 +318,8 @@ module tmq_book_levels_tb;
       end
 
       // Result and query
-      if (expected_at[dut].exists(cycle)) begin
+      expected_at_hit = expected_at[dut].exists(cycle);
+      if (expected_at_hit) begin
         want = expected_at[dut][cycle];
         expected_at[dut].delete(cycle);
         checks++;
@@ -331,6 +336,15 @@ module tmq_book_levels_tb;
                           book_text(
                               want.record
                           )
+                          ));
+        end else if (want.publish &&
+                     result_record[dut].seq_num !== last_seq_seen[dut][want.op.instrument] + 1) begin
+          result_mismatch(dut, want, $sformatf(
+                          "record %s does not follow sequence %0d",
+                          book_text(
+                              result_record[dut]
+                          ),
+                          last_seq_seen[dut][want.op.instrument]
                           ));
         end else if (want.publish && result_record[dut] !== want.record) begin
           result_mismatch(
@@ -350,6 +364,10 @@ module tmq_book_levels_tb;
             dut, $sformatf(
             "result_valid %b query_valid %b with no result due", result_valid[dut], query_valid[dut]
             ));
+      end
+
+      if (expected_at_hit && result_valid[dut] === 1'b1 && result_publish[dut] === 1'b1) begin
+        last_seq_seen[dut][result_record[dut].instrument] = result_record[dut].seq_num;
       end
 
       // Events at each candidate latency
@@ -507,6 +525,7 @@ module tmq_book_levels_tb;
     expected_at[dut].delete();
     events_of[dut].delete();
     for (int instrument = 0; instrument < int'(instruments[dut]); instrument++) begin
+      last_seq_seen[dut][instrument] = '0;
       resting[dut][instrument].delete();
       mid_price[dut][instrument] = 32'd10000 + 32'(instrument * 50);
     end
