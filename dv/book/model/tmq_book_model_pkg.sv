@@ -349,7 +349,7 @@ package tmq_book_model_pkg;
       inexact = new[cfg.instruments];
       seq_num = new[cfg.instruments];
       for (int i = 0; i < int'(2 * cfg.instruments); i++) begin
-        true_sides[i] = new(i[0]);
+        true_sides[i] = new(i % 2 == 1);
       end
       self_errors = 0;
       reset();
@@ -550,7 +550,7 @@ package tmq_book_model_pkg;
       int unsigned kind;
       kind = int'(msg.kind);
 
-      // Sequence check
+      // Sequence check, where a gap is counted whatever comes after
       if (seq_seen) begin
         diff = int'(msg.feed_seq - last_seq);
         if (diff <= 0) begin

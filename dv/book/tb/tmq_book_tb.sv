@@ -200,13 +200,21 @@ module tmq_book_tb;
   bit          ready_late_reported = 1'b0;
   longint      book_valid_since = -1;
 
+  // The AXI readies out of reset are checked by the reset test alone
+  bit          check_axi_reset = 1'b0;
+
   // Totals and latency figures
   longint      messages = 0;
   longint      commands = 0;
   longint      records_checked = 0;
   int          worst_latency = -1;
   int          worst_replace_latency = -1;
+  int          best_latency = 1000000;
+  int          best_replace_latency = 1000000;
   int          latency_samples = 0;
+
+  // Addresses taken without their response yet
+  int          reads_open = 0;
 
   // Report an error
   function automatic void fail(string message);
@@ -233,6 +241,7 @@ module tmq_book_tb;
     clear_all_cycle = -100000;
     ready_late_reported = 1'b0;
     book_valid_since = -1;
+    reads_open = 0;
   endfunction
 
   always @(negedge rst_ni) reset_scoreboard();
@@ -249,6 +258,12 @@ module tmq_book_tb;
         if (entry.resp == RESP_OKAY) model.command(entry.address, entry.data);
       end else begin
         model.message(entry.msg);
+
+        // Only a replace that enters the pipeline takes the next slot for its add half
+        if (entry.msg.kind == KIND_REPLACE && !(model.outcome inside {OUTCOME_STALE,
+            OUTCOME_DROP_KIND, OUTCOME_DROP_RANGE, OUTCOME_DROP_ZERO})) begin
+          replace_cycle = entry.cycle;
+        end
       end
       while (model.published.size() > 0) begin
         record = model.published.pop_front();
@@ -281,8 +296,10 @@ module tmq_book_tb;
         latency_samples++;
         if (want.replace) begin
           if (latency > worst_replace_latency) worst_replace_latency = latency;
-        end else if (latency > worst_latency) begin
-          worst_latency = latency;
+          if (latency < best_replace_latency) best_replace_latency = latency;
+        end else begin
+          if (latency > worst_latency) worst_latency = latency;
+          if (latency < best_latency) best_latency = latency;
         end
       end
     end
@@ -330,7 +347,6 @@ module tmq_book_tb;
         message_log.push_back(msg_data);
         entries.push_back('{command: 1'b0, msg: msg_data, address: '0, data: '0, cycle: cycle,
                             resolved: 1'b1, resp: RESP_OKAY});
-        if (msg_data.kind == KIND_REPLACE) replace_cycle = cycle;
       end
       if (awvalid && awready && wvalid && wready) begin
         if (tmq_book_model::is_command(awaddr, wdata)) begin
@@ -347,8 +363,14 @@ module tmq_book_tb;
         end
         model.write(awaddr, wdata);
       end
+      if (bvalid && writes_open.size() == 0) fail("bvalid_o with no write taken");
       if (bvalid && bready) write_response(bresp);
       apply_entries();
+
+      // A read's data follows its address handshake
+      if (rvalid && reads_open == 0) fail("rvalid_o with no read address taken");
+      if (arvalid && arready) reads_open++;
+      if (rvalid && rready && reads_open > 0) reads_open--;
 
       if (book_valid && book_valid_since < 0) book_valid_since = cycle;
       if (book_valid && book_ready) begin
@@ -368,7 +390,7 @@ module tmq_book_tb;
                        msg_ready, book_valid, {awready, wready, arready, bvalid, rvalid}));
       end
     end else if (model != null) begin
-      if (cycle < 3 && (awready || wready || arready)) begin
+      if (check_axi_reset && cycle < 3 && (awready || wready || arready)) begin
         fail($sformatf("AXI ready in cycle %0d after reset", cycle));
       end
       if (!ready_seen) begin
@@ -607,6 +629,10 @@ module tmq_book_tb;
     end
 
   `include "tmq_book_tests_basic.svh"
+  `include "tmq_book_tests_errors.svh"
+  `include "tmq_book_tests_levels.svh"
+  `include "tmq_book_tests_commands.svh"
+  `include "tmq_book_tests_review.svh"
 
   `undef BOOK_TEST
 

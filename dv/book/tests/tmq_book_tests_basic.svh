@@ -159,13 +159,25 @@ task automatic test_book_feed_sequence();
   expect_outcome(OUTCOME_STORED, "7 after a dropped 6");
   expect_published(mark, 7, "after the dropped kind");
 
+  // A dropped message with a gap moves its drop counter and GAP, and the next number follows it
+  msg = kind_msg(7, 3, 64'h330, 32'd5);
+  msg.feed_seq = 32'd10;
+  u_feed.push_raw(msg);
+  msg = add_msg(3, SIDE_ASK, 64'h331, 32'd212, 32'd5);
+  msg.feed_seq = 32'd11;
+  u_feed.push_raw(msg);
+  settle();
+  expect_outcome(OUTCOME_STORED, "11 after a dropped 10");
+
   check_registers("sequence");
-  if (model.counters[COUNT_STALE] != 4 || model.counters[COUNT_GAP] != 1) begin
-    fail($sformatf("model counts %0d stale and %0d gaps, expected 4 and 1",
-                   model.counters[COUNT_STALE], model.counters[COUNT_GAP]));
+  if (model.counters[COUNT_STALE] != 4 || model.counters[COUNT_GAP] != 2 ||
+      model.counters[COUNT_DROP_KIND] != 2) begin
+    fail($sformatf("model counts %0d stale, %0d gaps and %0d drops, expected 4, 2 and 2",
+                   model.counters[COUNT_STALE], model.counters[COUNT_GAP],
+                   model.counters[COUNT_DROP_KIND]));
   end
   u_feed.stamp_sequence = 1'b1;
-  u_feed.next_seq = 32'd8;
+  u_feed.next_seq = 32'd12;
   note("feed sequence checks done");
 endtask
 
@@ -175,6 +187,8 @@ task automatic test_book_latency();
 
   worst_latency = -1;
   worst_replace_latency = -1;
+  best_latency = 1000000;
+  best_replace_latency = 1000000;
   latency_samples = 0;
 
   // Send spaced messages of every kind that publishes
@@ -192,6 +206,10 @@ task automatic test_book_latency();
   note($sformatf("worst latency %0d cycles over %0d records, replace %0d", worst_latency,
                  latency_samples, worst_replace_latency));
   if (worst_latency < 0 || worst_replace_latency < 0) fail("no latency measured");
+  if (best_latency != worst_latency || best_replace_latency != worst_replace_latency) begin
+    fail($sformatf("latency varies from %0d to %0d cycles, replace from %0d to %0d",
+                   best_latency, worst_latency, best_replace_latency, worst_replace_latency));
+  end
   if (worst_latency > int'(LATENCY_LIMIT)) begin
     fail($sformatf("latency %0d cycles, limit %0d", worst_latency, LATENCY_LIMIT));
   end
@@ -219,6 +237,7 @@ task automatic test_book_reset_mid_traffic();
   note($sformatf("reset with %0d messages queued and %0d records due", u_feed.pending(),
                  expected.size()));
   u_feed.queue.delete();
+  check_axi_reset = 1'b1;
   @(negedge clk);
   rst_ni = 1'b0;
   step(3);
@@ -244,15 +263,17 @@ task automatic test_book_reset_mid_traffic();
   join_none
   wait_ready();
   u_axi.write_wait(ticket, resp);
-  write_cycle = u_axi.write_cycle_of[ticket];
+  write_cycle = u_axi.write_offer_cycle_of[ticket];
   if (resp != RESP_OKAY) fail($sformatf("CLEAR in the first ready cycle answered %0d", resp));
   if (u_feed.handshake_cycles[$] != ready_cycle) begin
     fail($sformatf("held message taken in cycle %0d, ready rose in %0d",
                    u_feed.handshake_cycles[$], ready_cycle));
   end
   if (write_cycle != ready_cycle) begin
-    fail($sformatf("write taken in cycle %0d, ready rose in %0d", write_cycle, ready_cycle));
+    fail($sformatf("write offered in cycle %0d, ready rose in %0d", write_cycle, ready_cycle));
   end
+  note($sformatf("message taken in cycle %0d, CLEAR offered then and taken in cycle %0d",
+                 ready_cycle, u_axi.write_cycle_of[ticket]));
   while (!u_axi.idle()) step();
   if (!value[0]) fail($sformatf("STATUS 0x%08h in the first ready cycle", value));
   settle();
