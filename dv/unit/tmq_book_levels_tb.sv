@@ -14,7 +14,7 @@ module tmq_book_levels_tb;
   localparam int unsigned MAX_INSTRUMENTS = 1 << INSTR_W;
   localparam int unsigned DETAIL_LIMIT = 10;
 
-  // Four levels a side over four instruments; the order table sizes do not reach this unit
+  // Four levels a side over four instruments. The order table sizes do not reach this unit.
   localparam cfg_t CFG_SMALL = '{instruments: 4, sets: 16, ways: 4, stash: 2, levels: 4};
 
   // Result of one operation as the reference model predicts it
@@ -187,7 +187,7 @@ module tmq_book_levels_tb;
     m.orders_of[instrument] = 32'(orders_before + int'(op.order_delta));
     want.events.live_delta  = DELTA_W'(int'(op.order_delta));
 
-    // Clear keeps the sequence number; query reads the status it leaves
+    // Clear keeps the sequence number, and a query reads the status left before it
     if (op.kind == LEVEL_CLEAR) begin
       m.clear(instrument);
       m.orders_of[instrument] = 0;
@@ -494,7 +494,7 @@ module tmq_book_levels_tb;
     issue(dut, make_op(LEVEL_QUERY, instrument, side_e'($urandom_range(1)), $urandom, $urandom, 0));
   endtask
 
-  // Both halves of a replace in consecutive slots: the old order leaves, the new one rests
+  // Remove the old order and rest the new one, in consecutive slots
   task automatic replace(bit dut, int unsigned instrument, side_e side, logic [31:0] old_price,
                          logic [31:0] old_quantity, logic [31:0] new_price,
                          logic [31:0] new_quantity);
@@ -604,10 +604,10 @@ module tmq_book_levels_tb;
     expect_case(dut, status.bid_unranked && int'(status.bid_count) == int'(depth),
                 "worst level pushed");
 
-    // Better than the bound but worse than the worst ranked level: unranked, and the bound moves
+    // Move the bound with a price between it and the worst ranked level
     increase(dut, 0, SIDE_BID, worst + 1, 32'd5);
 
-    // At the old bound and far behind it: unranked, and the bound stays
+    // Add at the old bound and far behind it, which leaves the bound
     increase(dut, 0, SIDE_BID, worst, 32'd4);
     increase(dut, 0, SIDE_BID, 32'd900, 32'd3);
     query_status(dut, 0);
@@ -926,7 +926,7 @@ module tmq_book_levels_tb;
     op = make_op(LEVEL_DECREASE, instrument, order.side, order.price, order.quantity, -1);
     kind = $urandom_range(79);
 
-    // Over-reduce: the remaining quantity leaves and the instrument is inexact
+    // Over-reduce, which takes the remaining quantity and marks the instrument inexact
     if (kind == 0 && !calm) begin
       op.mark_inexact = 1'b1;
       resting[dut][instrument].delete(pick);

@@ -560,7 +560,7 @@ module tmq_book_chain_tb;
   task automatic phase_directed();
     start_phase("directed books");
 
-    // Instrument 3: three levels a side, then trades at the touch
+    // Build four levels a side on instrument 3, then trade at the touch
     for (longint l = 0; l < 4; l++) begin
       add(3, tmq_book_pkg::SIDE_BID, longint'(300 + l), 32'(10000 - 2 * l), 32'(100 + l));
       add(3, tmq_book_pkg::SIDE_ASK, longint'(310 + l), 32'(10010 + 2 * l), 32'(200 + l));
@@ -571,7 +571,7 @@ module tmq_book_chain_tb;
     replace(3, 311, 330, 32'd10008, 32'd90);
     reduce(tmq_book_pkg::KIND_DELETE, 3, 303, '0);
 
-    // Instrument 7: a replace at the same price, then the book is cleared
+    // Replace at the same price on instrument 7, then clear its book
     for (longint l = 0; l < 3; l++) begin
       add(7, tmq_book_pkg::SIDE_BID, longint'(700 + l), 32'(5000 - l), 32'd30);
       add(7, tmq_book_pkg::SIDE_ASK, longint'(710 + l), 32'(5004 + l), 32'd30);
@@ -579,14 +579,14 @@ module tmq_book_chain_tb;
     replace(7, 710, 720, 32'd5004, 32'd45);
     clear_message(7);
 
-    // Instrument 12: a delete of an unknown order makes it inexact
+    // Make instrument 12 inexact by deleting an unknown order
     for (longint l = 0; l < 3; l++) begin
       add(12, tmq_book_pkg::SIDE_BID, longint'(1200 + l), 32'(800 - l), 32'd5);
       add(12, tmq_book_pkg::SIDE_ASK, longint'(1210 + l), 32'(806 + l), 32'd5);
     end
     reduce(tmq_book_pkg::KIND_DELETE, 12, 1299, '0);
 
-    // Instrument 20: executes that empty the best ask, then a replace that moves the best bid
+    // Empty the best ask of instrument 20 by executes, then move its best bid by a replace
     for (longint l = 0; l < 3; l++) begin
       add(20, tmq_book_pkg::SIDE_BID, longint'(2000 + l), 32'(20000 - 5 * l), 32'd70);
       add(20, tmq_book_pkg::SIDE_ASK, longint'(2010 + l), 32'(20020 + 5 * l), 32'd70);
@@ -599,7 +599,7 @@ module tmq_book_chain_tb;
     end_phase();
   endtask
 
-  // A clear command through the builder's configuration port, in the middle of traffic
+  // Clear one instrument by a command through the builder's configuration port
   task automatic phase_clear_command();
     start_phase("clear command");
     for (longint l = 0; l < 3; l++) begin
