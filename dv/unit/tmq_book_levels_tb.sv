@@ -98,6 +98,7 @@ module tmq_book_levels_tb;
   logic [INSTR_W-1:0] last_op_instrument[DUTS];
   int unsigned slot_phase = 0;
   bit calm = 1'b0;
+  bit at_once = 1'b0;
 
   // Expected results by due cycle, expected events by issue cycle
   expect_t expected_at[DUTS][longint];
@@ -422,7 +423,8 @@ module tmq_book_levels_tb;
   task automatic issue(bit dut, level_op_t op);
     expect_t want;
     op.valid = 1'b1;
-    wait_slot(dut);
+    if (!at_once || cycle < last_issue[dut] + 2) wait_slot(dut);
+    at_once = 1'b0;
     if (cycle == last_issue[dut] + 2 && last_op_instrument[dut] == op.instrument) back_to_back++;
     level_op[dut] = op;
     last_issue[dut] = cycle;
@@ -1077,6 +1079,9 @@ module tmq_book_levels_tb;
         random_op(dut, $urandom_range(instruments[dut] - 1), levels[dut] + 2);
       end
       reset_build(dut);
+
+      // Present the first operation in the cycle in which init_done is first seen high
+      at_once = 1'b1;
       increase(dut, 0, SIDE_BID, 32'd100, 32'd1);
       query_status(dut, 0);
     end
