@@ -200,8 +200,10 @@ module tmq_book_tb;
   bit          ready_late_reported = 1'b0;
   longint      book_valid_since = -1;
 
-  // The AXI readies out of reset are checked by the reset test alone
-  bit          check_axi_reset = 1'b0;
+  // AXI handshake history for the ready rules
+  bit          write_offered_before = 1'b0;
+  bit          awready_before = 1'b0;
+  bit          read_waiting = 1'b0;
 
   // Totals and latency figures
   longint      messages = 0;
@@ -394,6 +396,9 @@ module tmq_book_tb;
   // Port rules of reset, initialization, slots and commands
   always @(posedge clk) begin
     if (!rst_ni) begin
+      write_offered_before = 1'b0;
+      awready_before = 1'b0;
+      read_waiting = 1'b0;
       if (msg_ready || book_valid || awready || wready || arready || bvalid || rvalid) begin
         fail($sformatf(
              "an output is high during reset: msg_ready %b book_valid %b axi %b",
@@ -405,9 +410,23 @@ module tmq_book_tb;
              ));
       end
     end else if (model != null) begin
-      if (check_axi_reset && cycle < 3 && (awready || wready || arready)) begin
+      // AXI readies out of reset and around each access
+      if (cycle < 2 && (awready || wready || arready)) begin
         fail($sformatf("AXI ready in cycle %0d after reset", cycle));
       end
+      if (awready != wready) fail("s_axi_awready and s_axi_wready differ");
+      if (awready && !(write_offered_before && awvalid && wvalid)) begin
+        fail("s_axi_awready high without a write offered in the cycle before");
+      end
+      if (awready && awready_before) fail("s_axi_awready high in two consecutive cycles");
+      if (cycle >= 2 && !read_waiting && !arready) begin
+        fail($sformatf("s_axi_arready low in cycle %0d with no read waiting", cycle));
+      end
+      write_offered_before = awvalid && wvalid && !awready;
+      awready_before = awready;
+      if (arvalid && arready) read_waiting = 1'b1;
+      if (rvalid && rready) read_waiting = 1'b0;
+
       if (!ready_seen) begin
         if (book_valid) fail("book_valid_o before initialization ended");
         if (msg_ready) begin

@@ -241,8 +241,10 @@ endtask
 task automatic test_book_reset_mid_traffic();
   logic   [31:0] value;
   logic   [ 1:0] resp;
+  logic   [31:0] size;
   msg_t          msg;
   int            ticket;
+  int            read_ticket;
   int            mark;
   longint        write_cycle;
 
@@ -255,15 +257,34 @@ task automatic test_book_reset_mid_traffic();
   note($sformatf(
        "reset with %0d messages queued and %0d records due", u_feed.pending(), expected.size()));
   u_feed.queue.delete();
-  check_axi_reset = 1'b1;
   @(negedge clk);
   rst_ni = 1'b0;
   step(3);
   u_feed.flush();
   u_sink.set_ready();
 
-  // A command written during the sweep is refused, and STATUS reads not initialized
+  // Hold a counter clear and a read of SIZE through reset
+  read_ticket = u_axi.reads_issued;
+  ticket = u_axi.write_start(ADDR_CONTROL, 32'h2);
+  fork
+    u_axi.read_ok(ADDR_SIZE, size);
+  join_none
+  step(2);
   rst_ni = 1'b1;
+  u_axi.write_wait(ticket, resp);
+  if (resp != RESP_OKAY) fail($sformatf("counter clear held through reset answered %0d", resp));
+  while (!u_axi.idle()) step();
+  note($sformatf(
+       "accesses held through reset: read taken in cycle %0d, write in cycle %0d",
+       u_axi.read_cycle_of[read_ticket],
+       u_axi.write_cycle_of[ticket]
+       ));
+  if (u_axi.read_cycle_of[read_ticket] != 2 || u_axi.write_cycle_of[ticket] != 3) begin
+    fail("accesses held through reset not taken in cycles 2 and 3");
+  end
+  if (size != 32'h0010_0400) fail($sformatf("SIZE reads 0x%08h after reset", size));
+
+  // A command written during the sweep is refused, and STATUS reads not initialized
   step(20);
   write_reg(ADDR_CLEAR, 32'd1, resp);
   if (resp != RESP_SLVERR) fail($sformatf("CLEAR during the sweep answered %0d", resp));
@@ -292,6 +313,11 @@ task automatic test_book_reset_mid_traffic();
   end
   if (write_cycle != ready_cycle) begin
     fail($sformatf("write offered in cycle %0d, ready rose in %0d", write_cycle, ready_cycle));
+  end
+  if (u_axi.write_cycle_of[ticket] != ready_cycle + 1) begin
+    fail($sformatf(
+         "write offered in cycle %0d taken in cycle %0d", ready_cycle, u_axi.write_cycle_of[ticket]
+         ));
   end
   note($sformatf(
        "message taken in cycle %0d, CLEAR offered then and taken in cycle %0d",
