@@ -183,40 +183,45 @@ module tmq_book_tb;
     bit          before_ready;
   } write_t;
 
-  entry_t      entries                        [$];
-  write_t      writes_open                    [$];
-  expected_t   expected                       [$];
-  sink_entry_t observed                       [$];
-  book_t       predicted_log                  [$];
-  msg_t        message_log                    [$];
+  entry_t             entries                        [$];
+  write_t             writes_open                    [$];
+  expected_t          expected                       [$];
+  sink_entry_t        observed                       [$];
+  book_t              predicted_log                  [$];
+  msg_t               message_log                    [$];
 
   // Port history since the last reset
-  bit          ready_seen = 1'b0;
-  longint      ready_cycle = -1;
-  bit          ready_before = 1'b0;
-  longint      replace_cycle = -100;
-  longint      command_cycle = -100;
-  longint      clear_all_cycle = -100000;
-  bit          ready_late_reported = 1'b0;
-  longint      book_valid_since = -1;
+  bit                 ready_seen = 1'b0;
+  longint             ready_cycle = -1;
+  bit                 ready_before = 1'b0;
+  longint             replace_cycle = -100;
+  longint             command_cycle = -100;
+  longint             clear_all_cycle = -100000;
+  bit                 ready_late_reported = 1'b0;
+  longint             book_valid_since = -1;
 
   // AXI handshake history for the ready rules
-  bit          write_offered_before = 1'b0;
-  bit          awready_before = 1'b0;
-  bit          read_waiting = 1'b0;
+  bit                 write_offered_before = 1'b0;
+  bit                 awready_before = 1'b0;
+  bit                 read_waiting = 1'b0;
 
   // Totals and latency figures
-  longint      messages = 0;
-  longint      commands = 0;
-  longint      records_checked = 0;
-  int          worst_latency = -1;
-  int          worst_replace_latency = -1;
-  int          best_latency = 1000000;
-  int          best_replace_latency = 1000000;
-  int          latency_samples = 0;
+  longint             messages = 0;
+  longint             commands = 0;
+  longint             records_checked = 0;
+  int                 worst_latency = -1;
+  int                 worst_replace_latency = -1;
+  int                 best_latency = 1000000;
+  int                 best_replace_latency = 1000000;
+  int                 latency_samples = 0;
+
+  // Model counts by cycle, kept while a test asks for them
+  bit                 keep_history = 1'b0;
+  logic        [31:0] adds_at                        [longint];
+  logic        [31:0] records_at                     [longint];
 
   // Addresses taken without their response yet
-  int          reads_open = 0;
+  int                 reads_open = 0;
 
   // Report an error
   function automatic void fail(string message);
@@ -390,6 +395,14 @@ module tmq_book_tb;
         book_valid_since = -1;
       end
       compare_records();
+    end
+  end
+
+  // Keep the counts that include every handshake up to the cycle before
+  always @(posedge clk) begin
+    if (keep_history && model != null) begin
+      adds_at[cycle] = model.counters[COUNT_ADD];
+      records_at[cycle] = model.counters[COUNT_RECORDS];
     end
   end
 

@@ -82,8 +82,6 @@ endtask
 
 // Counter reads during traffic see every event 16 cycles older than their handshake
 task automatic test_book_counters_in_traffic();
-  logic   [31:0] adds_at   [longint];
-  logic   [31:0] records_at[longint];
   logic   [31:0] lowest;
   logic   [31:0] highest;
   logic   [31:0] value;
@@ -91,19 +89,8 @@ task automatic test_book_counters_in_traffic();
   longint        handshake;
   int            ticket;
   int            index;
-  bit            recording;
 
-  // Keep the model's counts of adds and records by cycle
-  recording = 1'b1;
-  fork
-    while (recording) begin
-      @(posedge clk);
-      #0.1;
-      adds_at[cycle] = model.counters[COUNT_ADD];
-      records_at[cycle] = model.counters[COUNT_RECORDS];
-    end
-  join_none
-
+  keep_history = 1'b1;
   for (int n = 0; n < 300; n++) begin
     void'(push(add_msg(410 + n % 7, SIDE_BID, 64'h60_0000 + 64'(n), 32'(100 + n), 32'd1)));
   end
@@ -130,7 +117,7 @@ task automatic test_book_counters_in_traffic();
            ));
     end
   end
-  recording = 1'b0;
+  keep_history = 1'b0;
   drain();
   settle();
   note("counter reads in traffic done");
