@@ -1,13 +1,15 @@
 // Order-book builder testbench
 
 // A test is a task in a file under dv/book/tests, registered there with BOOK_TEST("book_name",
-// task). It queues messages with push() or send() (build them with add_msg(), execute_msg(),
-// cancel_msg(), delete_msg(), replace_msg() and clear_msg() of tmq_book_tb_pkg), writes and
-// reads registers with write_reg(), read_reg(), check_reg(), clear_instrument(), clear_all()
-// and query(), and calls settle() to wait until every predicted record has arrived. The sink
-// takes set_ready(), set_random(), stall() and hold(). The scoreboard gives every handshaked
-// message and command to the model in entry order and compares every record; finish_test()
-// then checks that no record is missing or extra and that every counter and ERROR match.
+// task). It queues messages with push() or send(), built by add_msg(), execute_msg(),
+// cancel_msg(), delete_msg(), replace_msg() and clear_msg() of tmq_book_tb_pkg (the feed stamps
+// the sequence number, u_feed.push_raw() keeps it). Registers go through write_reg(),
+// read_reg(), check_reg(), clear_instrument(), clear_all() and query(), and the sink takes
+// set_ready(), set_random(), stall() and hold(). settle() waits until every predicted record has
+// arrived. A test can check the model's predictions by hand with predicted(),
+// expect_published(), expect_last(record_of(...)) and expect_outcome(). The scoreboard gives
+// every handshaked message and command to the model in entry order and compares every record,
+// and finish_test() checks that none is missing or extra and that the counters and ERROR match.
 
 module tmq_book_tb;
   timeunit 1ns; timeprecision 1ps;
