@@ -176,15 +176,25 @@ module tmq_book_axi (
     write_wait(write_start(address, data), resp);
   endtask
 
-  // Read one register
-  task automatic read(input logic [11:0] address, output logic [31:0] data,
-                      output logic [1:0] resp);
+  // Queue a read and return its ticket for read_wait
+  function automatic int read_start(logic [11:0] address);
     int ticket;
     ticket = reads_issued++;
     read_queue.push_back('{address: address, data: '0, ticket: ticket});
+    return ticket;
+  endfunction
+
+  // Wait for the data of a queued read
+  task automatic read_wait(input int ticket, output logic [31:0] data, output logic [1:0] resp);
     while (reads_done <= ticket) @(negedge clk);
     data = read_data_of[ticket];
     resp = read_resp_of[ticket];
+  endtask
+
+  // Read one register
+  task automatic read(input logic [11:0] address, output logic [31:0] data,
+                      output logic [1:0] resp);
+    read_wait(read_start(address), data, resp);
   endtask
 
   // Write and expect OKAY

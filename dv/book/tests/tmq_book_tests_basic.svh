@@ -264,16 +264,14 @@ task automatic test_book_reset_mid_traffic();
   u_sink.set_ready();
 
   // Hold a counter clear and a read of SIZE through reset
-  read_ticket = u_axi.reads_issued;
   ticket = u_axi.write_start(ADDR_CONTROL, 32'h2);
-  fork
-    u_axi.read_ok(ADDR_SIZE, size);
-  join_none
+  read_ticket = u_axi.read_start(ADDR_SIZE);
   step(2);
   rst_ni = 1'b1;
   u_axi.write_wait(ticket, resp);
   if (resp != RESP_OKAY) fail($sformatf("counter clear held through reset answered %0d", resp));
-  while (!u_axi.idle()) step();
+  u_axi.read_wait(read_ticket, size, resp);
+  if (resp != RESP_OKAY) fail($sformatf("read held through reset answered %0d", resp));
   note($sformatf(
        "accesses held through reset: read taken in cycle %0d, write in cycle %0d",
        u_axi.read_cycle_of[read_ticket],
@@ -297,9 +295,7 @@ task automatic test_book_reset_mid_traffic();
   u_axi.write_on_start = 1'b1;
   u_axi.read_on_start = 1'b1;
   ticket = u_axi.write_start(ADDR_CLEAR, 32'd2);
-  fork
-    u_axi.read_ok(ADDR_STATUS, value);
-  join_none
+  read_ticket = u_axi.read_start(ADDR_STATUS);
   wait_ready();
   u_axi.write_wait(ticket, resp);
   write_cycle = u_axi.write_offer_cycle_of[ticket];
@@ -324,7 +320,7 @@ task automatic test_book_reset_mid_traffic();
        ready_cycle,
        u_axi.write_cycle_of[ticket]
        ));
-  while (!u_axi.idle()) step();
+  u_axi.read_wait(read_ticket, value, resp);
   if (!value[0]) fail($sformatf("STATUS 0x%08h in the first ready cycle", value));
   settle();
 
