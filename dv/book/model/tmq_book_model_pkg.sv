@@ -548,11 +548,9 @@ package tmq_book_model_pkg;
     function void message(msg_t msg);
       int          diff;
       int unsigned kind;
-      bit          gap;
       kind = int'(msg.kind);
 
-      // Sequence check
-      gap = 1'b0;
+      // Sequence check, counting a gap whatever the later checks decide
       if (seq_seen) begin
         diff = int'(msg.feed_seq - last_seq);
         if (diff <= 0) begin
@@ -561,7 +559,10 @@ package tmq_book_model_pkg;
           outcome = OUTCOME_STALE;
           return;
         end
-        gap = diff >= 2;
+        if (diff >= 2) begin
+          count(COUNT_GAP);
+          flag(ERROR_GAP);
+        end
       end
       seq_seen = 1'b1;
       last_seq = msg.feed_seq;
@@ -585,12 +586,6 @@ package tmq_book_model_pkg;
         flag(ERROR_DROP);
         outcome = OUTCOME_DROP_ZERO;
         return;
-      end
-
-      // A gap counts only for a message that goes on into the pipeline
-      if (gap) begin
-        count(COUNT_GAP);
-        flag(ERROR_GAP);
       end
 
       case (msg.kind)

@@ -159,7 +159,7 @@ task automatic test_book_feed_sequence();
   expect_outcome(OUTCOME_STORED, "7 after a dropped 6");
   expect_published(mark, 7, "after the dropped kind");
 
-  // A dropped message with a gap moves only its drop counter, and the next number follows it
+  // A dropped message with a gap moves its drop counter and GAP, and the next number follows it
   msg = kind_msg(7, 3, 64'h330, 32'd5);
   msg.feed_seq = 32'd10;
   u_feed.push_raw(msg);
@@ -170,9 +170,9 @@ task automatic test_book_feed_sequence();
   expect_outcome(OUTCOME_STORED, "11 after a dropped 10");
 
   check_registers("sequence");
-  if (model.counters[COUNT_STALE] != 4 || model.counters[COUNT_GAP] != 1 ||
+  if (model.counters[COUNT_STALE] != 4 || model.counters[COUNT_GAP] != 2 ||
       model.counters[COUNT_DROP_KIND] != 2) begin
-    fail($sformatf("model counts %0d stale, %0d gaps and %0d drops, expected 4, 1 and 2",
+    fail($sformatf("model counts %0d stale, %0d gaps and %0d drops, expected 4, 2 and 2",
                    model.counters[COUNT_STALE], model.counters[COUNT_GAP],
                    model.counters[COUNT_DROP_KIND]));
   end
