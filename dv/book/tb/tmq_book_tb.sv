@@ -207,6 +207,7 @@ module tmq_book_tb;
   int          worst_latency = -1;
   int          worst_replace_latency = -1;
   int          latency_samples = 0;
+  int          worst_kind_latency[8] = '{default: -1};
 
   // Report an error
   function automatic void fail(string message);
@@ -257,7 +258,8 @@ module tmq_book_tb;
             record: record,
             source_cycle: entry.cycle,
             replace: !entry.command && entry.msg.kind == KIND_REPLACE,
-            command: entry.command
+            command: entry.command,
+            kind: entry.command ? -1 : int'(entry.msg.kind)
         });
       end
     end
@@ -279,6 +281,7 @@ module tmq_book_tb;
       if (!want.command) begin
         latency = int'(got.valid_cycle - want.source_cycle);
         latency_samples++;
+        if (latency > worst_kind_latency[want.kind]) worst_kind_latency[want.kind] = latency;
         if (want.replace) begin
           if (latency > worst_replace_latency) worst_replace_latency = latency;
         end else if (latency > worst_latency) begin

@@ -44,6 +44,7 @@ package tmq_book_tb_pkg;
     longint source_cycle;
     bit     replace;
     bit     command;
+    int     kind;
   } expected_t;
 
   // Messages, with feed_seq left for the feed to stamp
