@@ -614,6 +614,7 @@ module tmq_book_tb;
   `include "tmq_book_tests_levels.svh"
   `include "tmq_book_tests_commands.svh"
   `include "tmq_book_tests_review.svh"
+  `include "tmq_book_tests_random.svh"
 
   `undef BOOK_TEST
 
