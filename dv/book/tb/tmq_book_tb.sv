@@ -615,6 +615,7 @@ module tmq_book_tb;
   `include "tmq_book_tests_commands.svh"
   `include "tmq_book_tests_review.svh"
   `include "tmq_book_tests_random.svh"
+  `include "tmq_book_tests_targets.svh"
 
   `undef BOOK_TEST
 
