@@ -275,6 +275,29 @@ function automatic void traffic_replace(traffic_t mix, int unsigned pool);
   live_pool[pool].push_back(new_reference);
 endfunction
 
+// Clear an instrument, free its references, and now and then add one of them again in the
+// very next slot
+function automatic void traffic_clear(traffic_t mix, int unsigned instrument);
+  logic [63:0] retired[$];
+  logic [63:0] reference;
+  int unsigned pool;
+  pool = pool_of(instrument);
+  for (int i = 0; i < live_pool[pool].size(); i++) begin
+    reference = live_pool[pool][i];
+    if (planner.is_live(reference) && planner.orders[reference].instrument == instrument) begin
+      retired.push_back(reference);
+    end
+  end
+  void'(traffic_push(clear_msg(instrument)));
+  if (retired.size() > 0 && $urandom_range(1) == 1) begin
+    reference = retired[$urandom_range(retired.size() - 1)];
+    void'(traffic_push(add_msg(instrument, SIDE_BID, reference,
+                               traffic_price(instrument, SIDE_BID, mix.band), traffic_quantity(mix))));
+    live_pool[pool].push_back(reference);
+  end
+  foreach (retired[i]) traffic_freed(retired[i]);
+endfunction
+
 // One message drawn from the mix
 function automatic void traffic_message(traffic_t mix);
   int unsigned total;
@@ -317,7 +340,7 @@ function automatic void traffic_message(traffic_t mix);
     traffic_replace(mix, pool);
     return;
   end
-  void'(traffic_push(clear_msg(instrument)));
+  traffic_clear(mix, instrument);
 endfunction
 
 // Queue messages in chunks, keeping the feed a chunk ahead, and report progress
@@ -381,7 +404,7 @@ task automatic test_book_random_uniform();
   traffic_start();
   mix = traffic_default();
   for (int phase = 0; phase < 4; phase++) begin
-    traffic_run(mix, 10000, $sformatf("uniform phase %0d", phase));
+    traffic_run(mix, 15000, $sformatf("uniform phase %0d", phase));
     traffic_check($sformatf("uniform phase %0d", phase));
   end
 endtask
@@ -443,7 +466,7 @@ task automatic test_book_random_hot_instrument();
   mix.best_permille = 500;
   mix.large_permille = 10;
   mix.clear_weight = 0;
-  for (int phase = 0; phase < 8; phase++) begin
+  for (int phase = 0; phase < 12; phase++) begin
 
     // Grow the book past the ranked depth, then take it down so that it is exact again
     if (phase % 2 == 0) begin
@@ -481,7 +504,7 @@ task automatic test_book_random_backpressure();
   mix.instruments = 64;
   mix.band = 10;
   records_owed_peak = 0;
-  for (int round = 0; round < 20; round++) begin
+  for (int round = 0; round < 32; round++) begin
     u_sink.set_random(50 + $urandom_range(850));
     traffic_run(mix, 600, $sformatf("backpressure round %0d", round));
 
@@ -517,7 +540,14 @@ task automatic test_book_random_backpressure();
       u_axi.write_wait(tickets.pop_front(), resp);
       if (resp != RESP_OKAY) fail($sformatf("CLEAR under backpressure answered %0d", resp));
     end
-    if (round % 4 == 3) traffic_check($sformatf("backpressure round %0d", round));
+    if (round % 4 == 3) begin
+      traffic_check($sformatf("backpressure round %0d", round));
+
+      // Clear the counters and the error bits while idle, so that no event meets the write
+      u_axi.write_ok(ADDR_CONTROL, 32'h2);
+      u_axi.write_ok(ADDR_ERROR, '1);
+      check_registers($sformatf("backpressure round %0d, counters cleared", round));
+    end
   end
 
   // Records held or owed never pass the FIFO, and a stall fills it
@@ -545,8 +575,8 @@ task automatic test_book_random_errors();
   mix.instruments = 48;
   mix.band = 8;
   mix.clear_weight = 4;
-  u_feed.next_seq = $urandom();
-  note($sformatf("feed sequence starts at %0d", u_feed.next_seq));
+  u_feed.next_seq = 32'hFFFF_FFFF - 32'($urandom_range(20_000));
+  note($sformatf("feed sequence starts at %0d and wraps", u_feed.next_seq));
   for (int n = 0; n < 30000; n++) begin
     roll = $urandom_range(999);
     instrument = $urandom_range(mix.instruments - 1);
