@@ -479,7 +479,7 @@ task automatic test_book_random_hot_instrument();
     traffic_run(mix, 4000, $sformatf("hot phase %0d", phase));
     settle();
     note($sformatf("hot phase %0d: %s", phase, model.instrument_text(hot_instrument)));
-    if (phase % 4 == 3) traffic_check($sformatf("hot phase %0d", phase));
+    traffic_check($sformatf("hot phase %0d", phase), (phase % 4 == 3) ? 3 : 1);
 
     // Clear the hot instrument now and then so that a level short does not last
     if (phase % 3 == 2) void'(traffic_push(clear_msg(hot_instrument)));
@@ -527,7 +527,13 @@ task automatic test_book_random_backpressure();
     end
     u_sink.set_random(100 + $urandom_range(800));
 
-    // Clear everything behind an empty feed now and then
+    // Clear everything in the middle of the queued messages now and then, or behind an
+    // empty feed so that the planner stays exact
+    if (round % 5 == 2) begin
+      tickets.push_back(u_axi.write_start(ADDR_CONTROL, 32'h1));
+      note($sformatf("backpressure round %0d: clear-all among %0d queued messages", round,
+                     u_feed.pending()));
+    end
     if (round % 5 == 4) begin
       drain();
       clear_all();
@@ -538,7 +544,7 @@ task automatic test_book_random_backpressure();
     drain();
     while (tickets.size() > 0) begin
       u_axi.write_wait(tickets.pop_front(), resp);
-      if (resp != RESP_OKAY) fail($sformatf("CLEAR under backpressure answered %0d", resp));
+      if (resp != RESP_OKAY) fail($sformatf("command under backpressure answered %0d", resp));
     end
     if (round % 4 == 3) begin
       traffic_check($sformatf("backpressure round %0d", round));
