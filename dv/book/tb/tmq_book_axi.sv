@@ -29,12 +29,21 @@ module tmq_book_axi (
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_TIMEOUT = 2'b11;
 
+  // Marks an access whose response a reset took away; EXOKAY never comes from an AXI4-Lite slave
+  localparam logic [1:0] RESP_ABANDONED = 2'b01;
+
   int unsigned timeout = 20000;
   int unsigned errors = 0;
 
   // Hold the next access until start_i is high, so that it is offered in that very cycle
   bit          write_on_start = 1'b0;
   bit          read_on_start = 1'b0;
+
+  // Accesses that wait for a response, and requests to give them up after a reset
+  bit          write_waiting = 1'b0;
+  bit          read_waiting = 1'b0;
+  bit          write_abandon = 1'b0;
+  bit          read_abandon = 1'b0;
 
   initial begin
     awvalid = 1'b0;
@@ -101,14 +110,19 @@ module tmq_book_axi (
       wvalid  = 1'b0;
 
       // Response
-      while (!bvalid && waited < timeout) begin
+      write_waiting = 1'b1;
+      while (!bvalid && waited < timeout && !write_abandon) begin
         @(negedge clk);
         waited++;
       end
+      write_waiting = 1'b0;
       @(posedge clk);
       write_resp_of[access.ticket] = bresp;
       response_cycle_of[access.ticket] = cycle_i;
-      if (waited >= timeout) begin
+      if (write_abandon) begin
+        write_abandon = 1'b0;
+        write_resp_of[access.ticket] = RESP_ABANDONED;
+      end else if (waited >= timeout) begin
         errors++;
         write_resp_of[access.ticket] = RESP_TIMEOUT;
         $display("[%0d] ERROR write to 0x%03h timed out", cycle_i, access.address);
@@ -140,14 +154,19 @@ module tmq_book_axi (
       @(negedge clk);
       arvalid = 1'b0;
 
-      while (!rvalid && waited < timeout) begin
+      read_waiting = 1'b1;
+      while (!rvalid && waited < timeout && !read_abandon) begin
         @(negedge clk);
         waited++;
       end
+      read_waiting = 1'b0;
       @(posedge clk);
       read_data_of[access.ticket] = rdata;
       read_resp_of[access.ticket] = rresp;
-      if (waited >= timeout) begin
+      if (read_abandon) begin
+        read_abandon = 1'b0;
+        read_resp_of[access.ticket] = RESP_ABANDONED;
+      end else if (waited >= timeout) begin
         errors++;
         read_resp_of[access.ticket] = RESP_TIMEOUT;
         $display("[%0d] ERROR read of 0x%03h timed out", cycle_i, access.address);
@@ -208,6 +227,12 @@ module tmq_book_axi (
       $display("[%0d] ERROR read of 0x%03h answered %0d", cycle_i, address, resp);
     end
   endtask
+
+  // Give up the responses that a reset has taken away; call with reset low
+  function automatic void abandon();
+    write_abandon = write_waiting;
+    read_abandon = read_waiting;
+  endfunction
 
   // No access queued or running
   function automatic bit idle();
