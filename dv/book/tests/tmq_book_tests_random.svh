@@ -693,6 +693,7 @@ task automatic test_book_random_reset();
   int          ticket;
   int unsigned instrument;
   int          mark;
+  string       command;
   watchdog(1_000_000);
   traffic_start();
   mix = traffic_default();
@@ -703,14 +704,38 @@ task automatic test_book_random_reset();
     // Traffic, sometimes with the sink stalled, cut by a reset at a random cycle
     if ($urandom_range(2) == 0) u_sink.set_random(100 + $urandom_range(800));
     traffic_run(mix, 100 + $urandom_range(700), $sformatf("reset round %0d", round));
-    step($urandom_range(2 * u_feed.pending() + 40));
-    while (!u_axi.idle()) step();
-    note($sformatf("reset round %0d: reset with %0d messages queued, %0d records due", round,
-                   u_feed.pending(), expected.size()));
+
+    // Now and then a command that the reset cuts off while it runs or waits for credit
+    command = "no command";
+    if ($urandom_range(1) == 1) begin
+      if ($urandom_range(2) == 0) u_sink.stall(100 + $urandom_range(1000));
+      case ($urandom_range(2))
+        0: begin
+          command = "clear-all";
+          void'(u_axi.write_start(ADDR_CONTROL, 32'h1));
+        end
+        1: begin
+          command = "CLEAR";
+          void'(u_axi.write_start(ADDR_CLEAR, 32'($urandom_range(mix.instruments - 1))));
+        end
+        default: begin
+          command = "QUERY";
+          void'(u_axi.write_start(ADDR_QUERY, 32'($urandom_range(mix.instruments - 1))));
+        end
+      endcase
+      step($urandom_range(2500));
+    end else begin
+      step($urandom_range(2 * u_feed.pending() + 40));
+    end
+    note($sformatf("reset round %0d: reset with %0d messages queued, %0d records due, %s%s",
+                   round, u_feed.pending(), expected.size(), command,
+                   u_axi.idle() ? "" : " running"));
     u_feed.queue.delete();
     @(negedge clk);
     rst_ni = 1'b0;
+    u_axi.abandon();
     step(1 + $urandom_range(8));
+    while (!u_axi.idle()) step();
     u_feed.flush();
     traffic_start();
     rst_ni = 1'b1;
