@@ -573,6 +573,7 @@ task automatic test_book_random_errors();
   logic [63:0] other;
   order_t      order;
   counter_e    counter;
+  string       text;
   int unsigned roll;
   int unsigned instrument;
   watchdog(600_000);
@@ -673,6 +674,12 @@ task automatic test_book_random_errors();
     end
     if ((n + 1) % 5000 == 0) traffic_check($sformatf("errors, %0d messages", n + 1));
   end
+  text = "";
+  foreach (model.counters[i]) begin
+    counter = counter_e'(i);
+    text = {text, $sformatf(" %s %0d", counter.name(), model.counters[i])};
+  end
+  note($sformatf("counters:%s", text));
   foreach (model.counters[i]) begin
     counter = counter_e'(i);
     if ((i <= int'(COUNT_MISMATCH) || i == int'(COUNT_OVER_REDUCE)) && i != int'(COUNT_DROP_RANGE) &&
