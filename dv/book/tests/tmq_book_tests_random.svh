@@ -1,6 +1,6 @@
 // Random traffic tests
 
-// Message mix and shape of one traffic phase; weights are relative
+// Message mix of one traffic phase, with relative weights
 typedef struct {
   int unsigned instruments;
   int unsigned hot_permille;
@@ -18,8 +18,8 @@ typedef struct {
 } traffic_t;
 
 localparam int unsigned POOL_OTHER = 0;
-localparam int unsigned FIFO_RECORDS = 8;
 localparam int unsigned POOL_HOT = 1;
+localparam int unsigned FIFO_RECORDS = 8;
 
 // The planner is a second model that sees every message as it is queued, so that the
 // generator knows which references are live. Records are still checked against the
@@ -33,9 +33,8 @@ bit            hot_enabled = 1'b0;
 int unsigned   collide_sets = 0;
 int unsigned   collide_base = 0;
 int unsigned   collide_index[int unsigned];
-longint        traffic_sent = 0;
 
-// Default mix: every kind, uniform over all instruments, sequential references
+// Default mix of every kind, uniform over all instruments, with sequential references
 function automatic traffic_t traffic_default();
   traffic_t mix;
   mix.instruments = CFG.instruments;
@@ -70,7 +69,6 @@ function automatic msg_t traffic_push(msg_t msg, int unsigned idle = 0);
   msg = push(msg, idle);
   planner.message(msg);
   planner.published.delete();
-  traffic_sent++;
   return msg;
 endfunction
 
@@ -78,7 +76,7 @@ function automatic int unsigned pool_of(int unsigned instrument);
   return (hot_enabled && instrument == hot_instrument) ? POOL_HOT : POOL_OTHER;
 endfunction
 
-// Pick an instrument by the mix, half or so of them the hot one
+// Pick an instrument, the hot one at its share of the traffic
 function automatic int unsigned traffic_instrument(traffic_t mix);
   int unsigned instrument;
   if (hot_enabled && $urandom_range(999) < mix.hot_permille) return hot_instrument;
@@ -257,14 +255,14 @@ function automatic void traffic_replace(traffic_t mix, int unsigned pool);
   end
   order = planner.orders[reference];
 
-  // Price: a better price moves the best level out, a worse one lets the next level in
+  // Move the price, a better one past the best level, a worse one behind the next
   move = best ? ($urandom_range(1) == 1 ? 1 + int'($urandom_range(2)) : -1 - int'($urandom_range(4)))
               : int'($urandom_range(6)) - 3;
   if (order.side == SIDE_ASK) move = -move;
   price = price_t'(int'(order.price) + move);
   if (price == 0) price = order.price;
 
-  // New reference
+  // Pick the new reference
   if ($urandom_range(19) == 0) new_reference = reference;
   else if (collide_sets != 0) new_reference = traffic_reference(mix, fold_reference(reference, SET_BITS));
   else new_reference = traffic_reference(mix);
@@ -481,7 +479,7 @@ task automatic test_book_random_hot_instrument();
     note($sformatf("hot phase %0d: %s", phase, model.instrument_text(hot_instrument)));
     traffic_check($sformatf("hot phase %0d", phase), (phase % 4 == 3) ? 3 : 1);
 
-    // Clear the hot instrument now and then so that a level short does not last
+    // Clear the hot instrument now and then, which also ends an inexact state
     if (phase % 3 == 2) void'(traffic_push(clear_msg(hot_instrument)));
   end
   note($sformatf("%0d unranked pushes, %0d records with a saturated level",

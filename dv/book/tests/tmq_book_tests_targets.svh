@@ -1,4 +1,4 @@
-// Target measurements: rate, latency and table fill
+// Target measurements of rate, latency and table fill
 
 // Figures of the specification, typed here so that a change of the package cannot move them
 localparam int unsigned TARGET_CYCLES_PER_SLOT = 2;
@@ -29,7 +29,7 @@ task automatic rate_measure(input string name, input traffic_t mix, input int un
   drain();
   settle();
 
-  // Slots that the window needs: one a message, two a replace, the last message excluded
+  // Count the slots of the window, two for a replace, leaving out the last message
   taken = u_feed.handshake_cycles.size();
   if (taken != int'(RATE_WARMUP + count)) begin
     fail($sformatf("%0d handshakes, %0d messages queued", taken, RATE_WARMUP + count));
@@ -164,7 +164,7 @@ task automatic fill_until_drop(input string what, input bit random_references,
   n = 0;
   forever begin
 
-    // Next add: sequential or random reference, a few price levels a side
+    // Build the next add with a few price levels a side
     if (random_references) begin
       do reference = {$urandom(), $urandom()}; while (planner.is_live(reference));
     end else begin
@@ -191,7 +191,7 @@ task automatic fill_until_drop(input string what, input bit random_references,
   end
   next_reference = reference + 64'(CFG.sets);
 
-  // Before the drop: no table-full yet and every stored add live
+  // Check the builder just before the drop
   settle();
   read_counter(COUNT_LIVE, live);
   read_counter(COUNT_TABLE_FULL, full);
@@ -200,7 +200,7 @@ task automatic fill_until_drop(input string what, input bit random_references,
   if (full != drops) fail($sformatf("%s: table-full drop before the model's first", what));
   check_registers({what, ", before the drop"});
 
-  // The drop itself
+  // Send the add that is dropped
   void'(push(msg));
   settle();
   read_counter(COUNT_LIVE, live);
@@ -237,8 +237,7 @@ task automatic test_book_fill_sequential();
                                           live, TABLE_SLOTS));
 endtask
 
-// Random references: the fill at the first drop is reported, and the test passes when the
-// builder agrees with the model
+// Random references, with the fill at the first drop reported and not judged
 task automatic test_book_fill_random();
   int unsigned live;
   watchdog(200_000);
