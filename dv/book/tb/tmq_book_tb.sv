@@ -202,6 +202,7 @@ module tmq_book_tb;
 
   // The AXI readies out of reset are checked by the reset test alone
   bit          check_axi_reset = 1'b0;
+  bit          write_offered_before = 1'b0;
 
   // Totals and latency figures
   longint      messages = 0;
@@ -388,13 +389,23 @@ module tmq_book_tb;
   // Port rules of reset, initialization, slots and commands
   always @(posedge clk) begin
     if (!rst_ni) begin
+      write_offered_before = 1'b0;
       if (msg_ready || book_valid || awready || wready || arready || bvalid || rvalid) begin
         fail($sformatf("an output is high during reset: msg_ready %b book_valid %b axi %b",
                        msg_ready, book_valid, {awready, wready, arready, bvalid, rvalid}));
       end
     end else if (model != null) begin
-      if (check_axi_reset && cycle < 3 && (awready || wready || arready)) begin
+      if (check_axi_reset && cycle < 2 && (awready || wready || arready)) begin
         fail($sformatf("AXI ready in cycle %0d after reset", cycle));
+      end
+      if (check_axi_reset && cycle == 2 && !arready && reads_open == 0) begin
+        fail("s_axi_arready low in cycle 2 after reset");
+      end
+
+      // Write readies rise together, and only after a cycle with both valids high
+      if (awready != wready) fail("s_axi_awready and s_axi_wready differ");
+      if (awready && !write_offered_before) begin
+        fail("s_axi_awready high without a write offered in the cycle before");
       end
       if (!ready_seen) begin
         if (book_valid) fail("book_valid_o before initialization ended");
@@ -416,6 +427,7 @@ module tmq_book_tb;
         fail($sformatf("msg_ready_o high %0d cycles into a clear-all", cycle - clear_all_cycle));
       end
       ready_before = msg_ready;
+      write_offered_before = awvalid && wvalid && !(awready && wready);
     end
   end
 
