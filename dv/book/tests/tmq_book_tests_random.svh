@@ -699,6 +699,9 @@ task automatic test_book_random_reset();
   int unsigned instrument;
   int          mark;
   string       command;
+  bit          held;
+  int          read_ticket;
+  logic [31:0] read_value;
   watchdog(1_000_000);
   traffic_start();
   mix = traffic_default();
@@ -736,6 +739,7 @@ task automatic test_book_random_reset();
                    round, u_feed.pending(), expected.size(), command,
                    u_axi.idle() ? "" : " running"));
     u_feed.queue.delete();
+    check_axi_reset = 1'b1;
     @(negedge clk);
     rst_ni = 1'b0;
     u_axi.abandon();
@@ -743,7 +747,27 @@ task automatic test_book_random_reset();
     while (!u_axi.idle()) step();
     u_feed.flush();
     traffic_start();
+
+    // Hold a register write and a read through the reset now and then
+    held = $urandom_range(1) == 1;
+    if (held) begin
+      ticket = u_axi.write_start(ADDR_ERROR, '1);
+      read_ticket = u_axi.reads_issued;
+      fork
+        u_axi.read_ok(ADDR_SIZE, read_value);
+      join_none
+      step();
+    end
     rst_ni = 1'b1;
+    if (held) begin
+      while (!u_axi.idle()) step();
+      note($sformatf("reset round %0d: write held through reset taken in cycle %0d, read in %0d",
+                     round, u_axi.write_cycle_of[ticket], u_axi.last_read_cycle));
+      if (u_axi.write_cycle_of[ticket] != 3) fail("write held through reset not taken in cycle 3");
+      if (u_axi.last_read_cycle != 2) fail("read held through reset not taken in cycle 2");
+      value = u_axi.read_data_of[read_ticket];
+      if (value != model.register(ADDR_SIZE)) fail($sformatf("SIZE reads 0x%08h", value));
+    end
 
     // Reset again during the sweep or just after it now and then
     if ($urandom_range(3) == 0) begin
@@ -768,8 +792,9 @@ task automatic test_book_random_reset();
     u_axi.write_on_start = 1'b1;
     u_axi.read_on_start = 1'b1;
     ticket = u_axi.write_start(address, 32'(instrument));
+    read_ticket = u_axi.reads_issued;
     fork
-      u_axi.read_ok(ADDR_STATUS, value);
+      u_axi.read_ok(ADDR_STATUS, read_value);
     join_none
     wait_ready();
     u_axi.write_wait(ticket, resp);
@@ -778,14 +803,17 @@ task automatic test_book_random_reset();
       fail($sformatf("held message taken in cycle %0d, ready rose in %0d",
                      u_feed.handshake_cycles[$], ready_cycle));
     end
-    if (u_axi.write_cycle_of[ticket] < ready_cycle) begin
-      fail($sformatf("write taken in cycle %0d, ready rose in %0d", u_axi.write_cycle_of[ticket],
+    if (u_axi.write_offer_cycle_of[ticket] != ready_cycle ||
+        u_axi.write_cycle_of[ticket] != ready_cycle + 1) begin
+      fail($sformatf("write offered in cycle %0d and taken in %0d, ready rose in %0d",
+                     u_axi.write_offer_cycle_of[ticket], u_axi.write_cycle_of[ticket],
                      ready_cycle));
     end
     while (!u_axi.idle()) step();
     note($sformatf("reset round %0d: message taken in cycle %0d, %s written in %0d, STATUS read in %0d",
                    round, u_feed.handshake_cycles[$], address == ADDR_CLEAR ? "CLEAR" : "QUERY",
                    u_axi.write_cycle_of[ticket], u_axi.last_read_cycle));
+    value = u_axi.read_data_of[read_ticket];
     if (!value[0]) fail($sformatf("STATUS 0x%08h in the first ready cycle", value));
     if (address == ADDR_CLEAR) begin
       planner.clear(instrument);
