@@ -2031,7 +2031,8 @@ instrument that becomes inexact; each row moves the counter and sets the ERROR b
      -
 
 Decreases that find less quantity than they take make the instrument inexact as given in
-`Level book`_ (LEVEL_SHORT, ERROR level short). On a correct feed this does not happen.
+`Level book`_ (LEVEL_SHORT, ERROR level short). Because the order table governs every decrease,
+this happens only past the limits in `Builder limits`_.
 
 Operations of register commands act as follows. A clear command acts as a clear message. A
 query reads the instrument's status into the query registers and changes nothing. Neither
