@@ -216,6 +216,7 @@ module tmq_book_tb;
   int                 best_latency = 1000000;
   int                 best_replace_latency = 1000000;
   int                 latency_samples = 0;
+  int                 worst_kind_latency             [8] = '{default: -1};
 
   // Model counts by cycle, kept while a test asks for them
   bit                 keep_history = 1'b0;
@@ -279,7 +280,8 @@ module tmq_book_tb;
         predicted_log.push_back(record);
         expected.push_back('{record: record, source_cycle: entry.cycle,
                            replace: !entry.command && entry.msg.kind == KIND_REPLACE,
-                           command: entry.command});
+                           command: entry.command, kind: entry.command ? -1 : int'(entry.msg.kind)
+                           });
       end
     end
   endfunction
@@ -308,6 +310,7 @@ module tmq_book_tb;
       if (!want.command) begin
         latency = int'(got.valid_cycle - want.source_cycle);
         latency_samples++;
+        if (latency > worst_kind_latency[want.kind]) worst_kind_latency[want.kind] = latency;
         if (want.replace) begin
           if (latency > worst_replace_latency) worst_replace_latency = latency;
           if (latency < best_replace_latency) best_replace_latency = latency;
@@ -695,6 +698,8 @@ module tmq_book_tb;
   `include "tmq_book_tests_commands.svh"
   `include "tmq_book_tests_review.svh"
   `include "tmq_book_tests_traffic.svh"
+  `include "tmq_book_tests_random.svh"
+  `include "tmq_book_tests_targets.svh"
 
   `undef BOOK_TEST
 
