@@ -1944,10 +1944,11 @@ is the limit of the level book.
 Published view and records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The published view of an instrument is its three best ranked levels on each side, levels
-past the ranked count empty. While the instrument is inexact, or either of its sides is
-degraded, the view is empty on both sides, so that a consumer like the quote engine pulls its
-quotes.
+The published view of an instrument is its three best ranked levels on each side as the
+record shows them, with quantities saturated to 32 bits and levels past the ranked count empty.
+While the instrument is inexact, or either of its sides is degraded, the view is empty on both
+sides, so that a consumer like the quote engine pulls its quotes. A change that saturation
+hides is no change of the view.
 
 Every operation that reaches the level book compares the view before it with the view after
 it. When they differ, the instrument's output sequence number increments and a record with the
@@ -2126,8 +2127,11 @@ earlier than the cycle after its address handshake. Registers of the builder:
      - R
      - Counters, below
 
-Every other address is unmapped: a read returns 0 and a write does nothing, both with OKAY.
-Bits above a register's fields read as 0.
+Every other address is unmapped: a read returns 0 and a write does nothing, both with OKAY. A
+write to a read-only register does nothing and gets OKAY. Bits above a register's fields read as
+0 and are ignored when written, so CLEAR and QUERY take the instrument from bits 9:0 alone.
+QUERY and the three query result registers read 0 after reset until the first query completes,
+and a refused query leaves them unchanged.
 
 ERROR bits: 0 stale, 1 gap, 2 drop (unknown kind, instrument out of range or zero
 quantity), 3 unknown reference, 4 duplicate, 5 mismatch, 6 table full, 7 over-reduce, 8 level
@@ -2227,7 +2231,8 @@ a query until its result is in QUERY_BOOK, QUERY_ORDERS and QUERY_SEQ. STATUS bi
 from the cycle after the write handshake until the response is valid. A command gets SLVERR
 and does nothing when it is written during the initialization sweep, or when CLEAR or QUERY
 names an instrument of ``instruments`` or more. A write of CONTROL with bit 0 clear and
-bit 1 set is not a command and is never refused.
+bit 1 set is not a command and is never refused. With both bits set, the counters are cleared
+even when the clear-all is refused.
 
 Each clear of a clear-all acts as a clear message of its instrument: it publishes an empty
 record if the instrument's view was not already empty, and the output sequence numbers go on.
