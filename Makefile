@@ -253,12 +253,13 @@ formal:
 	  (cd $$(dirname $$job) && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby $(FORMAL_TASKS)) || exit 1; \
 	done
 
-# MUTANT_IDS picks rows of the table, for example MUTANT_IDS="31 32"
+# MUTANT_IDS picks rows of the table, for example MUTANT_IDS="31 32". The builder's rows run
+# on the builder's testbench, whose command goes in a variable of its own.
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_IDS ?=
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) $(MUTANT_IDS)
+	TMQ_BOOK_SIM="$(BOOK_SIM)" $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) $(MUTANT_IDS)
 
 clean:
 	rm -rf $(BUILD)

@@ -16,7 +16,23 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
 KNOWN = ROOT / "dv" / "mutants" / "known_survivors.txt"
 MAX_WAIVED = 2
-UNITS = ["ingress", "recip", "fairvalue", "inventory", "constraint", "decision", "config"]
+# Blocks with their units, top, file list and the variable that holds the simulator command.
+# A unit is named by its files: rtl/tmq_<unit>*.sv.
+BLOCKS = {
+    "engine": {
+        "units": ["ingress", "recip", "fairvalue", "inventory", "constraint", "decision", "config"],
+        "top": "tmq_top",
+        "list": "rtl/tmq.f",
+        "simulator": "TMQ_SIM",
+    },
+    "book": {
+        "units": ["book_intake", "book_orders", "book_levels", "book_publish", "book_config"],
+        "top": "tmq_book_top",
+        "list": "rtl/tmq_book.f",
+        "simulator": "TMQ_BOOK_SIM",
+    },
+}
+UNITS = [unit for block in BLOCKS.values() for unit in block["units"]]
 UNIT_TEST = "tmq_recip_tb"
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
 HEADER = [
@@ -97,6 +113,10 @@ def unit_of(path: Path) -> str | None:
         if path.name.startswith(f"tmq_{unit}") and "coeff" not in path.name:
             return unit
     return None
+
+
+def block_of(unit: str) -> str:
+    return next(name for name, block in BLOCKS.items() if unit in block["units"])
 
 
 def mask(text: str) -> str:
@@ -211,11 +231,14 @@ def draw(args: argparse.Namespace) -> int:
     rows = read_table()
     for message in relocate(rows):
         print(message)
-    live = [row for row in rows if not removed(row)]
-    taken = {(row["file"], int(row["line"])) for row in live}
+    taken = {(row["file"], int(row["line"])) for row in rows if not removed(row)}
     tests = dict(item.split("=", 1) for item in args.test)
     tests.setdefault("recip", UNIT_TEST)
-    units = [args.unit] if args.unit else UNITS
+    block = block_of(args.unit) if args.unit else args.block
+    units = [args.unit] if args.unit else BLOCKS[block]["units"]
+
+    # Each block holds its own total, half of it in control logic
+    live = [row for row in rows if not removed(row) and block_of(row["unit"]) == block]
 
     # Gather every line of the chosen units and shuffle them once
     files = [
@@ -290,9 +313,9 @@ def draw(args: argparse.Namespace) -> int:
     if added < limit:
         print(f"draw: only {added} of {limit} rows found a line within the class halves")
     write_table(rows)
-    live = sum(not removed(row) for row in rows)
-    print(f"draw: {live} live rows ({have['control']} control, {have['data']} data) "
-          f"of {len(rows)} in {TABLE.relative_to(ROOT)}")
+    live = sum(not removed(row) and block_of(row["unit"]) == block for row in rows)
+    print(f"draw: {block}: {live} live rows ({have['control']} control, {have['data']} data), "
+          f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
     return 0
 
 
@@ -307,18 +330,19 @@ def relocate_command(_args: argparse.Namespace) -> int:
     return 0
 
 
-def run_test(test: str, copy: Path, handle) -> str:
-    """Run one test in a copy of the tree and say whether it passed."""
+def run_test(test: str, block: str, copy: Path, handle) -> str:
+    """Run one test of a block in a copy of the tree and say whether it passed."""
+    simulator = BLOCKS[block]["simulator"]
     if not test:
         return "no test"
     if test.endswith("_tb"):
         command = f"make --no-print-directory unit UNIT_TOPS={test}"
-    elif "TMQ_SIM" not in os.environ:
-        return "no simulator (TMQ_SIM unset, run through make)"
+    elif not os.environ.get(simulator):
+        return f"no simulator ({simulator} unset, run through make)"
     else:
         seed = "1"
         extra = os.environ.get("TMQ_SIM_ARGS", "").format(test=test, seed=seed)
-        command = f"{os.environ['TMQ_SIM']} +TEST={test} +SEED={seed} {extra}"
+        command = f"{os.environ[simulator]} +TEST={test} +SEED={seed} {extra}"
     start = handle.tell()
     try:
         result = subprocess.run(
@@ -347,12 +371,12 @@ def copy_tree(copy: Path) -> None:
             shutil.copy2(ROOT / name, copy / name)
 
 
-def run_baseline(test: str, build: Path) -> str:
+def run_baseline(block: str, test: str, build: Path) -> str:
     """Run a test on an unchanged copy, which it must pass for its mutants to count."""
-    copy = build / "mutants" / f"baseline-{test or 'none'}"
+    copy = build / "mutants" / f"baseline-{block}-{test or 'none'}"
     copy_tree(copy)
     with (copy / "baseline.log").open("w", encoding="utf-8") as handle:
-        return run_test(test, copy, handle)
+        return run_test(test, block, copy, handle)
 
 
 def run_one(row: dict, build: Path) -> str:
@@ -371,14 +395,15 @@ def run_one(row: dict, build: Path) -> str:
     target.write_text("".join(lines), encoding="utf-8")
 
     # Check that the mutant builds, then run the test that should catch it
+    block = BLOCKS[block_of(row["unit"])]
     with (copy / "mutant.log").open("w", encoding="utf-8") as handle:
         built = subprocess.run(
-            "slang --quiet --top tmq_top -f rtl/tmq.f -f rtl/macros.f",
+            f"slang --quiet --top {block['top']} -f {block['list']} -f rtl/macros.f",
             shell=True, cwd=copy, stdout=handle, stderr=subprocess.STDOUT, check=False,
         )
         if built.returncode:
             return "no build"
-        outcome = run_test(row["test"], copy, handle)
+        outcome = run_test(row["test"], block_of(row["unit"]), copy, handle)
     # A wall-clock time-out is no kill; the testbench's own cycle watchdog fails the test instead
     return {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
 
@@ -410,13 +435,14 @@ def run(args: argparse.Namespace) -> int:
     build = Path(args.build).resolve()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # Run each test once on the unchanged RTL
-        tests = sorted({row["test"] for row in rows})
-        baseline = dict(zip(tests, pool.map(lambda test: run_baseline(test, build), tests)))
-        for test, outcome in baseline.items():
-            print(f"baseline {test or '(none)'}: {outcome}", flush=True)
+        tests = sorted({(block_of(row["unit"]), row["test"]) for row in rows})
+        baseline = dict(zip(tests, pool.map(lambda key: run_baseline(*key, build), tests)))
+        for (block, test), outcome in baseline.items():
+            print(f"baseline {block} {test or '(none)'}: {outcome}", flush=True)
 
         # Plant each fault whose test passes unchanged
-        good_rows = [row for row in rows if baseline[row["test"]] == "passed"]
+        good_rows = [row for row in rows
+                     if baseline[(block_of(row["unit"]), row["test"])] == "passed"]
         for row in rows:
             if row not in good_rows:
                 failed += 1
@@ -443,9 +469,9 @@ def run(args: argparse.Namespace) -> int:
     return 0 if failed == 0 else 1
 
 
-def netlist(copy: Path, module: str, log) -> str:
+def netlist(copy: Path, module: str, file_list: str, log) -> str:
     """Write the optimized netlist of one module of a tree, macros as black boxes."""
-    sources = [line.strip() for line in (copy / "rtl" / "tmq.f").read_text().splitlines()
+    sources = [line.strip() for line in (copy / file_list).read_text().splitlines()
                if line.strip() and not line.startswith("//")]
     macros = [line.strip() for line in (copy / "rtl" / "macros.f").read_text().splitlines()
               if line.strip() and not line.startswith("//")]
@@ -479,8 +505,10 @@ def same_netlist(args: argparse.Namespace) -> int:
         lines[number - 1] = indent + row["new"] + "\n"
         target.write_text("".join(lines), encoding="utf-8")
         print(f"netlist: {row['id']} {module}: synthesizing both versions", flush=True)
+        file_list = BLOCKS[block_of(row["unit"])]["list"]
         with (changed / "netlist.log").open("w", encoding="utf-8") as log:
-            same = netlist(original, module, log) == netlist(changed, module, log)
+            same = (netlist(original, module, file_list, log)
+                    == netlist(changed, module, file_list, log))
         print(f"netlist: {row['id']} {module}: {'identical' if same else 'different'}")
         status |= not same
     return status
@@ -493,6 +521,8 @@ def main() -> int:
     draw_parser = commands.add_parser("draw", help="add rows to the table")
     draw_parser.add_argument("--total", type=int, default=30, help="live rows the table holds")
     draw_parser.add_argument("--count", type=int, help="rows to add (default: up to the total)")
+    draw_parser.add_argument("--block", choices=sorted(BLOCKS), default="engine",
+                             help="draw from this block's units")
     draw_parser.add_argument("--unit", choices=UNITS, help="draw only from this unit's lines")
     draw_parser.add_argument("--seed", type=int, default=575)
     draw_parser.add_argument("--test", action="append", default=[], metavar="UNIT=TEST")
