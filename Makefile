@@ -68,7 +68,7 @@ PNR_UNITS ?= tmq_recip tmq_fairvalue tmq_constraint tmq_inventory tmq_ingress tm
 -include $(if $(UNIT),syn/$(UNIT).mk)
 
 .PHONY: all lint lint-engine lint-book unit test test-engine test-book elab elab-engine elab-book \
-  synth synth-book coverage formal mutants pnr pnr-unit gl clean
+  synth synth-book coverage coverage-engine coverage-book formal mutants pnr pnr-unit gl clean
 
 all: lint test elab
 
@@ -223,9 +223,16 @@ gl:
 	@grep -q "^TEST $(GL_TEST) PASSED" $(BUILD)/gl/$(GL_TEST).log || { echo "gl: $(GL_TEST) did not pass"; exit 1; }
 	@echo "gl: $(GL_TEST) passed with every control output known out of reset"
 
+# Judge each block on its own, and run the builder's even when the engine's falls short
+coverage:
+	@status=0; \
+	  $(MAKE) --no-print-directory coverage-engine || status=1; \
+	  $(MAKE) --no-print-directory coverage-book || status=1; \
+	  exit $$status
+
 # Build the C++ unoptimized, because the tests inline into one coroutine that gcc takes over
 # half an hour to optimize
-coverage:
+coverage-engine:
 	@mkdir -p $(BUILD)/coverage
 	@echo "coverage: build $(TB_TOP) with line and branch coverage"
 	$(VERILATOR) --binary --timing --assert --coverage-line --coverage-user --x-assign unique --x-initial unique --timescale 1ns/1ps \
@@ -239,7 +246,28 @@ coverage:
 	  $(PYTHON) dv/run_tests.py || status=1; \
 	  verilator_coverage --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/*.dat; \
 	  verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/*.dat > /dev/null; \
-	  $(PYTHON) scripts/coverage.py $(BUILD)/coverage/coverage.info $(BUILD)/coverage/*.dat | tee $(BUILD)/coverage/summary.txt || status=1; \
+	  $(PYTHON) scripts/coverage.py --block engine $(BUILD)/coverage/coverage.info $(BUILD)/coverage/*.dat | tee $(BUILD)/coverage/summary.txt || status=1; \
+	  exit $$status
+
+# The builder's cover points sit in a module bound into its top, built only here
+BOOK_COVER := dv/book/tb/tmq_book_cover.sv
+COVERAGE_BUILD_JOBS ?= 0
+
+coverage-book:
+	@mkdir -p $(BUILD)/coverage-book
+	@echo "coverage: build $(BOOK_TB_TOP) with line and branch coverage"
+	$(VERILATOR) --binary --timing --assert --coverage-line --coverage-user --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	  -Wno-fatal lint/verilator.vlt --top-module $(BOOK_TB_TOP) \
+	  -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F) $(BOOK_COVER) \
+	  --Mdir $(BUILD)/coverage-book/obj -o V$(BOOK_TB_TOP) -j $(COVERAGE_BUILD_JOBS)
+	rm -f $(BUILD)/coverage-book/*.dat
+	@status=0; \
+	  TMQ_SIM="$(BUILD)/coverage-book/obj/V$(BOOK_TB_TOP)" TMQ_SIM_RANDOM_ARGS= TMQ_TEST_DIR=$(BUILD)/coverage-book/logs \
+	  TMQ_SIM_ARGS="+verilator+seed+{seed} +verilator+rand+reset+2 +verilator+coverage+file+$(BUILD)/coverage-book/{test}_{seed}.dat" \
+	  $(PYTHON) dv/run_tests.py --list dv/book/tests.list || status=1; \
+	  verilator_coverage --write-info $(BUILD)/coverage-book/coverage.info $(BUILD)/coverage-book/*.dat; \
+	  verilator_coverage --annotate $(BUILD)/coverage-book/annotated $(BUILD)/coverage-book/*.dat > /dev/null; \
+	  $(PYTHON) scripts/coverage.py --block book $(BUILD)/coverage-book/coverage.info $(BUILD)/coverage-book/*.dat | tee $(BUILD)/coverage-book/summary.txt || status=1; \
 	  exit $$status
 
 # The wider proofs take longer than CI allows: FORMAL_TASKS="prove prove_wide cover" runs them

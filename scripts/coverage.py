@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """RTL line and branch coverage from an lcov file, and cover points from the coverage data."""
 
+import argparse
 import glob
 import os
 import sys
@@ -9,7 +10,7 @@ from collections import defaultdict
 TARGET = 90.0
 
 # Corner cases of the requirements, as covergroup bins, each to be hit at least once
-REQUIRED_BINS = {
+ENGINE_BINS = {
     "cg_tmq_book_shape.cp_shape.bid_only": "one-sided book (bid only)",
     "cg_tmq_book_shape.cp_shape.ask_only": "one-sided book (ask only)",
     "cg_tmq_book_shape.cp_shape.locked": "locked book",
@@ -21,11 +22,35 @@ REQUIRED_BINS = {
     "cg_tmq_kill_port.cp_port.stalled": "request stream backpressured during a kill",
 }
 
+# Cases of the builder's test plan
+BOOK_BINS = {
+    "cg_tmq_builder_replace_move.cp_best.moved": "replace that moves the best price",
+    "cg_tmq_builder_replace_reference.cp_reference.unknown": "replace whose old reference is unknown",
+    "cg_tmq_builder_table.cp_room.full": "add with the order table full",
+    "cg_tmq_builder_unranked.cp_push.unranked_add": "increase pushed into the unranked quantity",
+    "cg_tmq_builder_unranked.cp_push.evicted": "worst ranked level pushed into the unranked quantity",
+    "cg_tmq_builder_degraded.cp_change.recovered_by_rank": "degraded side recovered by ranked levels",
+    "cg_tmq_builder_degraded.cp_change.recovered_by_drain": "degraded side recovered by a drain",
+    "cg_tmq_builder_clear_all.cp_feed.message_waiting": "clear-all with messages waiting",
+    "cg_tmq_builder_command_credit.cp_fifo.fifo_full": "record FIFO full with a command waiting",
+}
+
+# Each block is judged on its own RTL files and bins
+BLOCKS = {
+    "engine": {"book_files": False, "bins": ENGINE_BINS},
+    "book": {"book_files": True, "bins": BOOK_BINS},
+}
+
 COVERGROUP_PAGE = "v_covergroup/"
 
 
-def read_lcov(path):
-    """Collect hit counts of the RTL files alone."""
+def in_block(source, block):
+    """Whether an RTL file belongs to a block: the builder has rtl/tmq_book_*, the engine the rest."""
+    return os.path.basename(source).startswith("tmq_book_") == BLOCKS[block]["book_files"]
+
+
+def read_lcov(path, block_name):
+    """Collect hit counts of the block's RTL files alone."""
     lines = defaultdict(dict)
     branches = defaultdict(dict)
     source = None
@@ -33,7 +58,8 @@ def read_lcov(path):
         for record in handle:
             record = record.strip()
             if record.startswith("SF:"):
-                source = record[3:] if record[3:].startswith("rtl/") else None
+                source = record[3:]
+                source = source if source.startswith("rtl/") and in_block(source, block_name) else None
             elif source and record.startswith("DA:"):
                 line, count = record[3:].split(",")[:2]
                 lines[source][line] = max(lines[source].get(line, 0), int(count))
@@ -91,16 +117,16 @@ def report_lines(lines, branches):
     return line_share, branch_share, totals[1] > 0 and totals[3] > 0
 
 
-def report_bins(bins):
+def report_bins(bins, required):
     """Print every bin, then the required ones, and return whether all required were hit."""
     print(f"cover points: {len(bins)} bins in the data")
     for name in sorted(bins):
-        mark = "required" if name in REQUIRED_BINS else ""
+        mark = "required" if name in required else ""
         print(f"  {name:70} {bins[name]:>9} {mark}")
     passed = bool(bins)
     if not bins:
         print("cover points: the data holds no covergroup bins")
-    for name, label in REQUIRED_BINS.items():
+    for name, label in required.items():
         hits = bins.get(name)
         if hits is None:
             print(f"cover points: {name} ({label}) missing from the data")
@@ -108,31 +134,35 @@ def report_bins(bins):
         elif hits == 0:
             print(f"cover points: {name} ({label}) never hit")
             passed = False
-    hit = sum(bins.get(name, 0) > 0 for name in REQUIRED_BINS)
-    print(f"cover points: {hit} of {len(REQUIRED_BINS)} required bins hit")
+    hit = sum(bins.get(name, 0) > 0 for name in required)
+    print(f"cover points: {hit} of {len(required)} required bins hit")
     return passed
 
 
 def main() -> int:
-    if len(sys.argv) < 3:
-        print("usage: coverage.py COVERAGE.info DATA.dat...")
-        return 1
-    missing = [path for path in sys.argv[1:] if not os.path.isfile(path)]
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="engine")
+    parser.add_argument("info", help="lcov file of the block's build")
+    parser.add_argument("data", nargs="+", help="coverage data files of its runs")
+    args = parser.parse_args()
+    missing = [path for path in [args.info] + args.data if not os.path.isfile(path)]
     if missing:
         print(f"coverage: no such file {' '.join(missing)}")
         return 1
-    lines, branches = read_lcov(sys.argv[1])
-    bins = read_bins(sys.argv[2:])
+    print(f"coverage: {args.block}")
+    lines, branches = read_lcov(args.info, args.block)
+    bins = read_bins(args.data)
 
     line_share, branch_share, counted = report_lines(lines, branches)
-    uncounted = sorted(set(glob.glob("rtl/**/*.sv", recursive=True)) - set(lines) - set(branches))
+    sources = {path for path in glob.glob("rtl/**/*.sv", recursive=True) if in_block(path, args.block)}
+    uncounted = sorted(sources - set(lines) - set(branches))
     if uncounted:
         print(f"coverage: no points in {len(uncounted)} RTL files (packages, or not built in): "
               + " ".join(uncounted))
-    bins_passed = report_bins(bins)
+    bins_passed = report_bins(bins, BLOCKS[args.block]["bins"])
 
     passed = counted and min(line_share, branch_share) >= TARGET and bins_passed
-    print(f"coverage: {'passed' if passed else 'FAILED'}")
+    print(f"coverage: {args.block} {'passed' if passed else 'FAILED'}")
     return 0 if passed else 1
 
 
