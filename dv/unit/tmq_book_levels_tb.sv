@@ -14,7 +14,7 @@ module tmq_book_levels_tb;
   localparam int unsigned MAX_INSTRUMENTS = 1 << INSTR_W;
   localparam int unsigned DETAIL_LIMIT = 10;
 
-  // Four levels a side over four instruments; the order table sizes do not reach this unit
+  // Four levels a side over four instruments. The order table sizes do not reach this unit.
   localparam cfg_t CFG_SMALL = '{instruments: 4, sets: 16, ways: 4, stash: 2, levels: 4};
 
   // Result of one operation as the reference model predicts it
@@ -98,6 +98,7 @@ module tmq_book_levels_tb;
   logic [INSTR_W-1:0] last_op_instrument[DUTS];
   int unsigned slot_phase = 0;
   bit calm = 1'b0;
+  bit at_once = 1'b0;
 
   // Expected results by due cycle, expected events by issue cycle
   expect_t expected_at[DUTS][longint];
@@ -105,6 +106,9 @@ module tmq_book_levels_tb;
   int unsigned event_mismatches[DUTS][EVENT_LATENCY_MAX+1];
   string event_first_error[DUTS][EVENT_LATENCY_MAX+1];
   int unsigned events_seen[DUTS];
+
+  // Sequence number of the last record seen per instrument, 0 before the first
+  logic [31:0] last_seq_seen[DUTS][MAX_INSTRUMENTS];
 
   // Stimulus state per build
   order_t resting[DUTS][MAX_INSTRUMENTS][$];
@@ -184,7 +188,7 @@ module tmq_book_levels_tb;
     m.orders_of[instrument] = 32'(orders_before + int'(op.order_delta));
     want.events.live_delta  = DELTA_W'(int'(op.order_delta));
 
-    // Clear keeps the sequence number; query reads the status it leaves
+    // Clear keeps the sequence number, and a query reads the status left before it
     if (op.kind == LEVEL_CLEAR) begin
       m.clear(instrument);
       m.orders_of[instrument] = 0;
@@ -293,6 +297,7 @@ module tmq_book_levels_tb;
   always @(negedge clk) begin
     for (int index = 0; index < DUTS; index++) begin
       bit dut;
+      bit expected_at_hit;
       expect_t want;
       dut = 1'(index);
 
@@ -314,7 +319,8 @@ module tmq_book_levels_tb;
       end
 
       // Result and query
-      if (expected_at[dut].exists(cycle)) begin
+      expected_at_hit = expected_at[dut].exists(cycle);
+      if (expected_at_hit) begin
         want = expected_at[dut][cycle];
         expected_at[dut].delete(cycle);
         checks++;
@@ -331,6 +337,15 @@ module tmq_book_levels_tb;
                           book_text(
                               want.record
                           )
+                          ));
+        end else if (want.publish &&
+                     result_record[dut].seq_num !== last_seq_seen[dut][want.op.instrument] + 1) begin
+          result_mismatch(dut, want, $sformatf(
+                          "record %s does not follow sequence %0d",
+                          book_text(
+                              result_record[dut]
+                          ),
+                          last_seq_seen[dut][want.op.instrument]
                           ));
         end else if (want.publish && result_record[dut] !== want.record) begin
           result_mismatch(
@@ -350,6 +365,10 @@ module tmq_book_levels_tb;
             dut, $sformatf(
             "result_valid %b query_valid %b with no result due", result_valid[dut], query_valid[dut]
             ));
+      end
+
+      if (expected_at_hit && result_valid[dut] === 1'b1 && result_publish[dut] === 1'b1) begin
+        last_seq_seen[dut][result_record[dut].instrument] = result_record[dut].seq_num;
       end
 
       // Events at each candidate latency
@@ -404,7 +423,8 @@ module tmq_book_levels_tb;
   task automatic issue(bit dut, level_op_t op);
     expect_t want;
     op.valid = 1'b1;
-    wait_slot(dut);
+    if (!at_once || cycle < last_issue[dut] + 2) wait_slot(dut);
+    at_once = 1'b0;
     if (cycle == last_issue[dut] + 2 && last_op_instrument[dut] == op.instrument) back_to_back++;
     level_op[dut] = op;
     last_issue[dut] = cycle;
@@ -476,7 +496,7 @@ module tmq_book_levels_tb;
     issue(dut, make_op(LEVEL_QUERY, instrument, side_e'($urandom_range(1)), $urandom, $urandom, 0));
   endtask
 
-  // Both halves of a replace in consecutive slots: the old order leaves, the new one rests
+  // Remove the old order and rest the new one, in consecutive slots
   task automatic replace(bit dut, int unsigned instrument, side_e side, logic [31:0] old_price,
                          logic [31:0] old_quantity, logic [31:0] new_price,
                          logic [31:0] new_quantity);
@@ -507,6 +527,7 @@ module tmq_book_levels_tb;
     expected_at[dut].delete();
     events_of[dut].delete();
     for (int instrument = 0; instrument < int'(instruments[dut]); instrument++) begin
+      last_seq_seen[dut][instrument] = '0;
       resting[dut][instrument].delete();
       mid_price[dut][instrument] = 32'd10000 + 32'(instrument * 50);
     end
@@ -585,10 +606,10 @@ module tmq_book_levels_tb;
     expect_case(dut, status.bid_unranked && int'(status.bid_count) == int'(depth),
                 "worst level pushed");
 
-    // Better than the bound but worse than the worst ranked level: unranked, and the bound moves
+    // Move the bound with a price between it and the worst ranked level
     increase(dut, 0, SIDE_BID, worst + 1, 32'd5);
 
-    // At the old bound and far behind it: unranked, and the bound stays
+    // Add at the old bound and far behind it, which leaves the bound
     increase(dut, 0, SIDE_BID, worst, 32'd4);
     increase(dut, 0, SIDE_BID, 32'd900, 32'd3);
     query_status(dut, 0);
@@ -907,7 +928,7 @@ module tmq_book_levels_tb;
     op = make_op(LEVEL_DECREASE, instrument, order.side, order.price, order.quantity, -1);
     kind = $urandom_range(79);
 
-    // Over-reduce: the remaining quantity leaves and the instrument is inexact
+    // Over-reduce, which takes the remaining quantity and marks the instrument inexact
     if (kind == 0 && !calm) begin
       op.mark_inexact = 1'b1;
       resting[dut][instrument].delete(pick);
@@ -1058,6 +1079,9 @@ module tmq_book_levels_tb;
         random_op(dut, $urandom_range(instruments[dut] - 1), levels[dut] + 2);
       end
       reset_build(dut);
+
+      // Present the first operation in the cycle in which init_done is first seen high
+      at_once = 1'b1;
       increase(dut, 0, SIDE_BID, 32'd100, 32'd1);
       query_status(dut, 0);
     end
