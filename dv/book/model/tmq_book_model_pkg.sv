@@ -4,6 +4,9 @@ package tmq_book_model_pkg;
 
   import tmq_book_pkg::*;
 
+  // Functions take whole messages and plain integers and read only the fields each step needs
+  /* verilator lint_off UNUSEDSIGNAL */
+
   // Largest ranked depth that the model holds, the most that a five-bit count can show
   localparam int unsigned MAX_LEVELS = 31;
 
@@ -84,7 +87,7 @@ package tmq_book_model_pkg;
     return side.unranked != 0 && side.count < 3;
   endfunction
 
-  // Insert a new level in price order; the caller has made room
+  // Insert a new level in price order into a side with room
   function automatic side_t side_insert(side_t side, price_t price, aggregate_t quantity);
     int unsigned position;
     position = side.count;
@@ -176,7 +179,7 @@ package tmq_book_model_pkg;
 
     // Take from the unranked quantity
     if (AGG_W'(quantity) > side.unranked) begin
-      level_short = 1'b1;
+      level_short   = 1'b1;
       side.unranked = '0;
     end else begin
       side.unranked -= AGG_W'(quantity);
@@ -214,8 +217,8 @@ package tmq_book_model_pkg;
     logic [REF_W-1:0] mask;
     logic [REF_W-1:0] folded;
     if (set_bits == 0) return 0;
-    mask = (REF_W'(1) << set_bits) - 1;
-    rest = reference;
+    mask   = (REF_W'(1) << set_bits) - 1;
+    rest   = reference;
     folded = '0;
     while (rest != 0) begin
       folded ^= rest & mask;
@@ -241,11 +244,22 @@ package tmq_book_model_pkg;
   function automatic string record_text(book_t record);
     return $sformatf(
         "instr %0d seq %0d bid %0d:%0d %0d:%0d %0d:%0d ask %0d:%0d %0d:%0d %0d:%0d%s",
-        record.instrument, record.seq_num, record.bid[0].price, record.bid[0].quantity,
-        record.bid[1].price, record.bid[1].quantity, record.bid[2].price,
-        record.bid[2].quantity, record.ask[0].price, record.ask[0].quantity,
-        record.ask[1].price, record.ask[1].quantity, record.ask[2].price,
-        record.ask[2].quantity, (record.reserved != 0) ? " reserved bits set" : "");
+        record.instrument,
+        record.seq_num,
+        record.bid[0].price,
+        record.bid[0].quantity,
+        record.bid[1].price,
+        record.bid[1].quantity,
+        record.bid[2].price,
+        record.bid[2].quantity,
+        record.ask[0].price,
+        record.ask[0].quantity,
+        record.ask[1].price,
+        record.ask[1].quantity,
+        record.ask[2].price,
+        record.ask[2].quantity,
+        (record.reserved != 0) ? " reserved bits set" : ""
+    );
   endfunction
 
   // The model's classes live in this package rather than in files of their own
@@ -286,57 +300,61 @@ package tmq_book_model_pkg;
       end
       found = 0;
       if (ask) begin
-        if (quantity_at.first(price)) begin
+        if (quantity_at.first(price) != 0) begin
           do begin
             prices[found] = price;
             quantities[found] = quantity_at[price];
             found++;
-          end while (found < int'(count) && quantity_at.next(price));
+          end while (found < int'(count) && quantity_at.next(
+              price
+          ) != 0);
         end
-      end else if (quantity_at.last(price)) begin
+      end else if (quantity_at.last(price) != 0) begin
         do begin
           prices[found] = price;
           quantities[found] = quantity_at[price];
           found++;
-        end while (found < int'(count) && quantity_at.prev(price));
+        end while (found < int'(count) && quantity_at.prev(
+            price
+        ) != 0);
       end
     endfunction
   endclass
 
   // Whole builder at the transaction level
   class tmq_book_model;
-    cfg_t                     cfg;
-    int unsigned              set_bits;
+    cfg_t                               cfg;
+    int unsigned                        set_bits;
 
     // Feed sequence
-    bit                       seq_seen;
-    logic              [31:0] last_seq;
+    bit                                 seq_seen;
+    logic              [          31:0] last_seq;
 
     // Orders and table occupancy
-    order_t                   orders                         [logic [REF_W-1:0]];
-    bit                       way_live                       [];
-    bit                       stash_live                     [];
-    int unsigned              orders_of                      [];
+    order_t                             orders[logic                 [REF_W-1:0]];
+    bit                                 way_live         [];
+    bit                                 stash_live       [];
+    int unsigned                        orders_of        [];
 
     // Level book, side index 2 * instrument + side
-    side_t                    sides                          [];
-    tmq_book_true_side        true_sides                     [];
-    bit                       inexact                        [];
-    logic              [31:0] seq_num                        [];
+    side_t                              sides            [];
+    tmq_book_true_side                  true_sides       [];
+    bit                                 inexact          [];
+    logic              [          31:0] seq_num          [];
 
     // Registers
-    logic              [31:0] counters                       [COUNTERS];
-    logic [ERROR_BITS-1:0]    error;
-    bit                       initialized;
-    logic              [31:0] query_instrument;
-    query_result_t            query_result;
+    logic              [          31:0] counters         [COUNTERS];
+    logic              [ERROR_BITS-1:0] error;
+    bit                                 initialized;
+    logic              [          31:0] query_instrument;
+    query_result_t                      query_result;
 
     // Records in publication order, taken by the caller
-    book_t                    published                      [$];
+    book_t                              published        [$       ];
 
     // Last operation, and checks of the model against itself
-    outcome_e                 outcome;
-    int unsigned              self_errors;
+    outcome_e                           outcome;
+    int unsigned                        self_errors;
 
     function new(cfg_t config_value = CFG_DEFAULT);
       cfg = config_value;
@@ -364,9 +382,9 @@ package tmq_book_model_pkg;
       foreach (stash_live[i]) stash_live[i] = 1'b0;
       for (int i = 0; i < int'(cfg.instruments); i++) begin
         orders_of[i] = 0;
-        inexact[i] = 1'b0;
-        seq_num[i] = '0;
-        sides[2*i] = side_empty(1'b0, cfg.levels);
+        inexact[i]   = 1'b0;
+        seq_num[i]   = '0;
+        sides[2*i]   = side_empty(1'b0, cfg.levels);
         sides[2*i+1] = side_empty(1'b1, cfg.levels);
         true_sides[2*i].clear();
         true_sides[2*i+1].clear();
@@ -401,8 +419,11 @@ package tmq_book_model_pkg;
       book_t record;
       record = '0;
       record.instrument = INSTR_W'(instrument);
-      if (inexact[instrument] || side_degraded(sides[2*instrument]) ||
-          side_degraded(sides[2*instrument+1])) begin
+      if (inexact[instrument] || side_degraded(
+              sides[2*instrument]
+          ) || side_degraded(
+              sides[2*instrument+1]
+          )) begin
         return record;
       end
       for (int i = 0; i < 3; i++) begin
@@ -419,14 +440,14 @@ package tmq_book_model_pkg;
       check_true_book(instrument);
       if (view_after == view_before) return;
       seq_num[instrument] = seq_num[instrument] + 1;
-      view_after.seq_num = seq_num[instrument];
+      view_after.seq_num  = seq_num[instrument];
       published.push_back(view_after);
       count(COUNT_RECORDS);
     endfunction
 
     // Compare the ranked top three with the full-depth book while the instrument is exact
     function void check_true_book(int unsigned instrument);
-      price_t     prices[3];
+      price_t     prices    [3];
       aggregate_t quantities[3];
       side_t      side;
       if (inexact[instrument]) return;
@@ -441,7 +462,7 @@ package tmq_book_model_pkg;
               (i < int'(side.count) ? side.quantity[i] : '0) != quantities[i]) begin
             self_errors++;
             $display("MODEL ERROR instrument %0d %s level %0d is %0d:%0d, full book has %0d:%0d",
-                     instrument, s ? "ask" : "bid", i, side.price[i], side.quantity[i],
+                     instrument, (s == 1) ? "ask" : "bid", i, side.price[i], side.quantity[i],
                      prices[i], quantities[i]);
           end
         end
@@ -475,19 +496,19 @@ package tmq_book_model_pkg;
 
     // Order table
 
-    function bit is_live(logic [REF_W-1:0] reference);
-      return orders.exists(reference);
+    function bit is_live(logic [REF_W-1:0] order_reference);
+      return orders.exists(order_reference);
     endfunction
 
     // Store an order in the lowest free way, or else the lowest free stash entry
-    function bit store(logic [REF_W-1:0] reference, int unsigned instrument, side_e side,
+    function bit store(logic [REF_W-1:0] order_reference, int unsigned instrument, side_e side,
                        price_t price, quantity_t quantity);
       order_t order;
       order.instrument = instrument;
       order.side = side;
       order.price = price;
       order.remaining = quantity;
-      order.set = fold_reference(reference, set_bits);
+      order.set = fold_reference(order_reference, set_bits);
       order.way = -1;
       order.stash_entry = -1;
       for (int w = 0; w < int'(cfg.ways); w++) begin
@@ -508,19 +529,19 @@ package tmq_book_model_pkg;
       end else begin
         way_live[order.set*cfg.ways+order.way] = 1'b1;
       end
-      orders[reference] = order;
+      orders[order_reference] = order;
       orders_of[instrument]++;
       live_changed(1);
       return 1'b1;
     endfunction
 
-    function void remove(logic [REF_W-1:0] reference);
+    function void remove(logic [REF_W-1:0] order_reference);
       order_t order;
-      order = orders[reference];
+      order = orders[order_reference];
       if (order.way >= 0) way_live[order.set*cfg.ways+order.way] = 1'b0;
       else stash_live[order.stash_entry] = 1'b0;
       orders_of[order.instrument]--;
-      orders.delete(reference);
+      orders.delete(order_reference);
       live_changed(-1);
     endfunction
 
@@ -533,7 +554,7 @@ package tmq_book_model_pkg;
         if (orders[r].instrument == instrument) retired.push_back(r);
       end
       foreach (retired[i]) remove(retired[i]);
-      sides[2*instrument] = side_empty(1'b0, cfg.levels);
+      sides[2*instrument]   = side_empty(1'b0, cfg.levels);
       sides[2*instrument+1] = side_empty(1'b1, cfg.levels);
       true_sides[2*instrument].clear();
       true_sides[2*instrument+1].clear();
@@ -544,7 +565,7 @@ package tmq_book_model_pkg;
 
     // Messages
 
-    // Take one message that handshaked; records go to published
+    // Take one message that handshaked, leaving its record in published
     function void message(msg_t msg);
       int          diff;
       int unsigned kind;
@@ -611,41 +632,45 @@ package tmq_book_model_pkg;
         end
         default: begin
           count(COUNT_CLEAR);
-          clear(msg.instrument);
+          clear(int'(msg.instrument));
         end
       endcase
     endfunction
 
     function void add(msg_t msg);
-      book_t view_before;
-      view_before = view(msg.instrument);
+      book_t       view_before;
+      int unsigned instrument;
+      instrument  = int'(msg.instrument);
+      view_before = view(instrument);
       if (is_live(msg.reference)) begin
         count(COUNT_DUPLICATE);
         flag(ERROR_DUPLICATE);
-        inexact[msg.instrument] = 1'b1;
+        inexact[instrument] = 1'b1;
         outcome = OUTCOME_DUPLICATE;
       end else begin
         outcome = OUTCOME_STORED;
-        if (!store(msg.reference, msg.instrument, msg.side, msg.price, msg.quantity)) begin
+        if (!store(msg.reference, instrument, msg.side, msg.price, msg.quantity)) begin
           count(COUNT_TABLE_FULL);
           flag(ERROR_TABLE_FULL);
-          inexact[msg.instrument] = 1'b1;
+          inexact[instrument] = 1'b1;
           outcome = OUTCOME_TABLE_FULL;
         end
-        increase(msg.instrument, msg.side, msg.price, msg.quantity);
+        increase(instrument, msg.side, msg.price, msg.quantity);
       end
-      publish(msg.instrument, view_before);
+      publish(instrument, view_before);
     endfunction
 
     // Mark the message instrument inexact for a reference that is not live
     function void unknown(msg_t msg);
-      book_t view_before;
-      view_before = view(msg.instrument);
+      book_t       view_before;
+      int unsigned instrument;
+      instrument  = int'(msg.instrument);
+      view_before = view(instrument);
       count(COUNT_UNKNOWN);
       flag(ERROR_UNKNOWN);
-      inexact[msg.instrument] = 1'b1;
+      inexact[instrument] = 1'b1;
       outcome = OUTCOME_UNKNOWN;
-      publish(msg.instrument, view_before);
+      publish(instrument, view_before);
     endfunction
 
     // Stored order of a live reference, counting a mismatched instrument
@@ -723,8 +748,7 @@ package tmq_book_model_pkg;
         outcome = OUTCOME_DUPLICATE;
       end else begin
         outcome = OUTCOME_REPLACED;
-        if (!store(msg.new_reference, order.instrument, order.side, msg.price,
-                   msg.quantity)) begin
+        if (!store(msg.new_reference, order.instrument, order.side, msg.price, msg.quantity)) begin
           count(COUNT_TABLE_FULL);
           flag(ERROR_TABLE_FULL);
           inexact[order.instrument] = 1'b1;
@@ -737,7 +761,7 @@ package tmq_book_model_pkg;
 
     // Register commands
 
-    // Refusal that the model can tell; one written during the sweep is refused as well
+    // Refusal that the model can tell, besides a command written during the sweep
     function bit command_refused(logic [11:0] address, logic [31:0] data);
       if (address == ADDR_CLEAR || address == ADDR_QUERY) begin
         return int'(data[INSTR_W-1:0]) >= int'(cfg.instruments);
@@ -776,16 +800,15 @@ package tmq_book_model_pkg;
     function void command(logic [11:0] address, logic [31:0] data);
       case (address)
         ADDR_CONTROL: if (data[0]) clear_all();
-        ADDR_CLEAR: clear_command(data[INSTR_W-1:0]);
-        ADDR_QUERY: query(data[INSTR_W-1:0]);
+        ADDR_CLEAR: clear_command(int'(data[INSTR_W-1:0]));
+        ADDR_QUERY: query(int'(data[INSTR_W-1:0]));
         default: ;
       endcase
     endfunction
 
     // A write is a command when it starts pipeline operations
     static function bit is_command(logic [11:0] address, logic [31:0] data);
-      return (address == ADDR_CONTROL && data[0]) || address == ADDR_CLEAR ||
-          address == ADDR_QUERY;
+      return (address == ADDR_CONTROL && data[0]) || address == ADDR_CLEAR || address == ADDR_QUERY;
     endfunction
 
     // Register side effects of a write at its handshake
@@ -812,7 +835,7 @@ package tmq_book_model_pkg;
       endcase
       if (address >= ADDR_COUNTERS && address < ADDR_COUNTERS + 12'(4 * COUNTERS) &&
           address[1:0] == 2'b00) begin
-        index = int'(address - ADDR_COUNTERS) / 4;
+        index = int'(12'(address - ADDR_COUNTERS)) >> 2;
         return counters[index];
       end
       return '0;
@@ -820,10 +843,19 @@ package tmq_book_model_pkg;
 
     // Status of one instrument for progress lines
     function string instrument_text(int unsigned instrument);
-      return $sformatf("instr %0d%s orders %0d seq %0d | %s | %s", instrument,
-                       inexact[instrument] ? " inexact" : "", orders_of[instrument],
-                       seq_num[instrument], side_text(sides[2*instrument]),
-                       side_text(sides[2*instrument+1]));
+      return $sformatf(
+          "instr %0d%s orders %0d seq %0d | %s | %s",
+          instrument,
+          inexact[instrument] ? " inexact" : "",
+          orders_of[instrument],
+          seq_num[instrument],
+          side_text(
+              sides[2*instrument]
+          ),
+          side_text(
+              sides[2*instrument+1]
+          )
+      );
     endfunction
   endclass
 

@@ -56,21 +56,19 @@ module tmq_book_axi (
     int          ticket;
   } access_t;
 
-  access_t        write_queue[$];
-  access_t        read_queue[$];
+  access_t        write_queue         [$];
+  access_t        read_queue          [$];
   int             writes_issued = 0;
   int             writes_done = 0;
   int             reads_issued = 0;
   int             reads_done = 0;
-  logic    [ 1:0] write_resp_of[int];
+  logic    [ 1:0] write_resp_of       [int];
   longint         write_offer_cycle_of[int];
-  longint         write_cycle_of[int];
-  longint         response_cycle_of[int];
-  logic    [ 1:0] read_resp_of[int];
-  logic    [31:0] read_data_of[int];
-  longint         read_cycle_of[int];
-  longint         last_write_cycle = -1;
-  longint         last_read_cycle = -1;
+  longint         write_cycle_of      [int];
+  longint         response_cycle_of   [int];
+  logic    [ 1:0] read_resp_of        [int];
+  logic    [31:0] read_data_of        [int];
+  longint         read_cycle_of       [int];
 
   // Drive writes one at a time, address and data together
   initial begin
@@ -97,7 +95,6 @@ module tmq_book_axi (
         $display("[%0d] ERROR awready and wready differ at the write handshake", cycle_i);
       end
       write_cycle_of[access.ticket] = cycle_i;
-      last_write_cycle = cycle_i;
       @(negedge clk);
       awvalid = 1'b0;
       wvalid  = 1'b0;
@@ -138,7 +135,6 @@ module tmq_book_axi (
         waited++;
       end while (!arready && waited < timeout);
       read_cycle_of[access.ticket] = cycle_i;
-      last_read_cycle = cycle_i;
       @(negedge clk);
       arvalid = 1'b0;
 
@@ -160,7 +156,7 @@ module tmq_book_axi (
     end
   end
 
-  // Queue a write without waiting; the ticket names it to write_wait
+  // Queue a write and return its ticket for write_wait
   function automatic int write_start(logic [11:0] address, logic [31:0] data);
     int ticket;
     ticket = writes_issued++;

@@ -21,11 +21,11 @@ module tmq_book_feed
   int unsigned        idle_permille = 0;
 
   // Queue and handshake record
-  entry_t             queue           [$];
+  entry_t             queue                 [$];
   longint             accepted = 0;
   longint             last_cycle = -1;
-  longint             handshake_cycles[$];
-  msg_t               accepted_msgs   [$];
+  longint             handshake_cycles      [$];
+  msg_t               accepted_msgs         [$];
 
   initial begin
     valid_o = 1'b0;
@@ -58,7 +58,7 @@ module tmq_book_feed
   end
 
   // Queue one message after idle cycles, stamping the next feed sequence number
-  function automatic msg_t push(msg_t msg, int unsigned idle = 0);
+  function automatic msg_t queue_message(msg_t msg, int unsigned idle = 0);
     if (stamp_sequence) begin
       msg.feed_seq = next_seq;
       next_seq++;
@@ -81,7 +81,7 @@ module tmq_book_feed
   task automatic send(input msg_t msg, output longint handshake_cycle);
     longint target;
     target = accepted + longint'(pending()) + 1;
-    void'(push(msg));
+    void'(queue_message(msg));
     while (accepted < target) @(negedge clk);
     handshake_cycle = last_cycle;
   endtask
