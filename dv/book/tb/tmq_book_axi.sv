@@ -29,12 +29,21 @@ module tmq_book_axi (
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_TIMEOUT = 2'b11;
 
+  // Marks an access whose response a reset took away; EXOKAY never comes from an AXI4-Lite slave
+  localparam logic [1:0] RESP_ABANDONED = 2'b01;
+
   int unsigned timeout = 20000;
   int unsigned errors = 0;
 
   // Hold the next access until start_i is high, so that it is offered in that very cycle
   bit          write_on_start = 1'b0;
   bit          read_on_start = 1'b0;
+
+  // Accesses that wait for a response, and requests to give them up after a reset
+  bit          write_waiting = 1'b0;
+  bit          read_waiting = 1'b0;
+  bit          write_abandon = 1'b0;
+  bit          read_abandon = 1'b0;
 
   initial begin
     awvalid = 1'b0;
@@ -56,19 +65,20 @@ module tmq_book_axi (
     int          ticket;
   } access_t;
 
-  access_t        write_queue         [$];
-  access_t        read_queue          [$];
+  access_t        write_queue          [$];
+  access_t        read_queue           [$];
   int             writes_issued = 0;
   int             writes_done = 0;
   int             reads_issued = 0;
   int             reads_done = 0;
-  logic    [ 1:0] write_resp_of       [int];
-  longint         write_offer_cycle_of[int];
-  longint         write_cycle_of      [int];
-  longint         response_cycle_of   [int];
-  logic    [ 1:0] read_resp_of        [int];
-  logic    [31:0] read_data_of        [int];
-  longint         read_cycle_of       [int];
+  logic    [ 1:0] write_resp_of        [int];
+  longint         write_offer_cycle_of [int];
+  longint         write_cycle_of       [int];
+  longint         response_cycle_of    [int];
+  logic    [ 1:0] read_resp_of         [int];
+  logic    [31:0] read_data_of         [int];
+  longint         read_cycle_of        [int];
+  longint         last_read_cycle = -1;
 
   // Drive writes one at a time, address and data together
   initial begin
@@ -97,17 +107,22 @@ module tmq_book_axi (
       write_cycle_of[access.ticket] = cycle_i;
       @(negedge clk);
       awvalid = 1'b0;
-      wvalid  = 1'b0;
+      wvalid = 1'b0;
 
       // Response
-      while (!bvalid && waited < timeout) begin
+      write_waiting = 1'b1;
+      while (!bvalid && waited < timeout && !write_abandon) begin
         @(negedge clk);
         waited++;
       end
+      write_waiting = 1'b0;
       @(posedge clk);
       write_resp_of[access.ticket] = bresp;
       response_cycle_of[access.ticket] = cycle_i;
-      if (waited >= timeout) begin
+      if (write_abandon) begin
+        write_abandon = 1'b0;
+        write_resp_of[access.ticket] = RESP_ABANDONED;
+      end else if (waited >= timeout) begin
         errors++;
         write_resp_of[access.ticket] = RESP_TIMEOUT;
         $display("[%0d] ERROR write to 0x%03h timed out", cycle_i, access.address);
@@ -135,17 +150,23 @@ module tmq_book_axi (
         waited++;
       end while (!arready && waited < timeout);
       read_cycle_of[access.ticket] = cycle_i;
+      last_read_cycle = cycle_i;
       @(negedge clk);
       arvalid = 1'b0;
 
-      while (!rvalid && waited < timeout) begin
+      read_waiting = 1'b1;
+      while (!rvalid && waited < timeout && !read_abandon) begin
         @(negedge clk);
         waited++;
       end
+      read_waiting = 1'b0;
       @(posedge clk);
       read_data_of[access.ticket] = rdata;
       read_resp_of[access.ticket] = rresp;
-      if (waited >= timeout) begin
+      if (read_abandon) begin
+        read_abandon = 1'b0;
+        read_resp_of[access.ticket] = RESP_ABANDONED;
+      end else if (waited >= timeout) begin
         errors++;
         read_resp_of[access.ticket] = RESP_TIMEOUT;
         $display("[%0d] ERROR read of 0x%03h timed out", cycle_i, access.address);
@@ -176,15 +197,25 @@ module tmq_book_axi (
     write_wait(write_start(address, data), resp);
   endtask
 
-  // Read one register
-  task automatic read(input logic [11:0] address, output logic [31:0] data,
-                      output logic [1:0] resp);
+  // Queue a read and return its ticket for read_wait
+  function automatic int read_start(logic [11:0] address);
     int ticket;
     ticket = reads_issued++;
     read_queue.push_back('{address: address, data: '0, ticket: ticket});
+    return ticket;
+  endfunction
+
+  // Wait for the data of a queued read
+  task automatic read_wait(input int ticket, output logic [31:0] data, output logic [1:0] resp);
     while (reads_done <= ticket) @(negedge clk);
     data = read_data_of[ticket];
     resp = read_resp_of[ticket];
+  endtask
+
+  // Read one register
+  task automatic read(input logic [11:0] address, output logic [31:0] data,
+                      output logic [1:0] resp);
+    read_wait(read_start(address), data, resp);
   endtask
 
   // Write and expect OKAY
@@ -206,6 +237,12 @@ module tmq_book_axi (
       $display("[%0d] ERROR read of 0x%03h answered %0d", cycle_i, address, resp);
     end
   endtask
+
+  // Give up the responses that a reset has taken away; call with reset low
+  function automatic void abandon();
+    write_abandon = write_waiting;
+    read_abandon  = read_waiting;
+  endfunction
 
   // No access queued or running
   function automatic bit idle();

@@ -1,13 +1,15 @@
 // Order-book builder testbench
 
 // A test is a task in a file under dv/book/tests, registered there with BOOK_TEST("book_name",
-// task). It queues messages with push() or send() (build them with add_msg(), execute_msg(),
-// cancel_msg(), delete_msg(), replace_msg() and clear_msg() of tmq_book_tb_pkg), writes and
-// reads registers with write_reg(), read_reg(), check_reg(), clear_instrument(), clear_all()
-// and query(), and calls settle() to wait until every predicted record has arrived. The sink
-// takes set_ready(), set_random(), stall() and hold(). The scoreboard gives every handshaked
-// message and command to the model in entry order and compares every record; finish_test()
-// then checks that no record is missing or extra and that every counter and ERROR match.
+// task). It queues messages with push() or send(), built by add_msg(), execute_msg(),
+// cancel_msg(), delete_msg(), replace_msg() and clear_msg() of tmq_book_tb_pkg (the feed stamps
+// the sequence number, u_feed.push_raw() keeps it). Registers go through write_reg(),
+// read_reg(), check_reg(), clear_instrument(), clear_all() and query(), and the sink takes
+// set_ready(), set_random(), stall() and hold(). settle() waits until every predicted record has
+// arrived. A test can check the model's predictions by hand with predicted(),
+// expect_published(), expect_last(record_of(...)) and expect_outcome(). The scoreboard gives
+// every handshaked message and command to the model in entry order and compares every record,
+// and finish_test() checks that none is missing or extra and that the counters and ERROR match.
 
 module tmq_book_tb;
   timeunit 1ns; timeprecision 1ps;
@@ -183,38 +185,46 @@ module tmq_book_tb;
     bit          before_ready;
   } write_t;
 
-  entry_t      entries                        [$];
-  write_t      writes_open                    [$];
-  expected_t   expected                       [$];
-  sink_entry_t observed                       [$];
-  book_t       predicted_log                  [$];
-  msg_t        message_log                    [$];
+  entry_t             entries                        [$];
+  write_t             writes_open                    [$];
+  expected_t          expected                       [$];
+  sink_entry_t        observed                       [$];
+  book_t              predicted_log                  [$];
+  msg_t               message_log                    [$];
 
   // Port history since the last reset
-  bit          ready_seen = 1'b0;
-  longint      ready_cycle = -1;
-  bit          ready_before = 1'b0;
-  longint      replace_cycle = -100;
-  longint      command_cycle = -100;
-  longint      clear_all_cycle = -100000;
-  bit          ready_late_reported = 1'b0;
-  longint      book_valid_since = -1;
+  bit                 ready_seen = 1'b0;
+  longint             ready_cycle = -1;
+  bit                 ready_before = 1'b0;
+  longint             replace_cycle = -100;
+  longint             command_cycle = -100;
+  longint             clear_all_cycle = -100000;
+  bit                 ready_late_reported = 1'b0;
+  longint             book_valid_since = -1;
 
-  // The AXI readies out of reset are checked by the reset test alone
-  bit          check_axi_reset = 1'b0;
+  // AXI handshake history for the ready rules
+  bit                 write_offered_before = 1'b0;
+  bit                 awready_before = 1'b0;
+  bit                 read_waiting = 1'b0;
 
   // Totals and latency figures
-  longint      messages = 0;
-  longint      commands = 0;
-  longint      records_checked = 0;
-  int          worst_latency = -1;
-  int          worst_replace_latency = -1;
-  int          best_latency = 1000000;
-  int          best_replace_latency = 1000000;
-  int          latency_samples = 0;
+  longint             messages = 0;
+  longint             commands = 0;
+  longint             records_checked = 0;
+  int                 worst_latency = -1;
+  int                 worst_replace_latency = -1;
+  int                 best_latency = 1000000;
+  int                 best_replace_latency = 1000000;
+  int                 latency_samples = 0;
+  int                 worst_kind_latency             [8] = '{default: -1};
+
+  // Model counts by cycle, kept while a test asks for them
+  bit                 keep_history = 1'b0;
+  logic        [31:0] adds_at                        [longint];
+  logic        [31:0] records_at                     [longint];
 
   // Addresses taken without their response yet
-  int          reads_open = 0;
+  int                 reads_open = 0;
 
   // Report an error
   function automatic void fail(string message);
@@ -270,7 +280,8 @@ module tmq_book_tb;
         predicted_log.push_back(record);
         expected.push_back('{record: record, source_cycle: entry.cycle,
                            replace: !entry.command && entry.msg.kind == KIND_REPLACE,
-                           command: entry.command});
+                           command: entry.command, kind: entry.command ? -1 : int'(entry.msg.kind)
+                           });
       end
     end
   endfunction
@@ -299,6 +310,7 @@ module tmq_book_tb;
       if (!want.command) begin
         latency = int'(got.valid_cycle - want.source_cycle);
         latency_samples++;
+        if (latency > worst_kind_latency[want.kind]) worst_kind_latency[want.kind] = latency;
         if (want.replace) begin
           if (latency > worst_replace_latency) worst_replace_latency = latency;
           if (latency < best_replace_latency) best_replace_latency = latency;
@@ -391,9 +403,20 @@ module tmq_book_tb;
     end
   end
 
+  // Keep the counts that include every handshake up to the cycle before
+  always @(posedge clk) begin
+    if (keep_history && model != null) begin
+      adds_at[cycle] = model.counters[COUNT_ADD];
+      records_at[cycle] = model.counters[COUNT_RECORDS];
+    end
+  end
+
   // Port rules of reset, initialization, slots and commands
   always @(posedge clk) begin
     if (!rst_ni) begin
+      write_offered_before = 1'b0;
+      awready_before = 1'b0;
+      read_waiting = 1'b0;
       if (msg_ready || book_valid || awready || wready || arready || bvalid || rvalid) begin
         fail($sformatf(
              "an output is high during reset: msg_ready %b book_valid %b axi %b",
@@ -405,9 +428,23 @@ module tmq_book_tb;
              ));
       end
     end else if (model != null) begin
-      if (check_axi_reset && cycle < 3 && (awready || wready || arready)) begin
+      // AXI readies out of reset and around each access
+      if (cycle < 2 && (awready || wready || arready)) begin
         fail($sformatf("AXI ready in cycle %0d after reset", cycle));
       end
+      if (awready != wready) fail("s_axi_awready and s_axi_wready differ");
+      if (awready && !(write_offered_before && awvalid && wvalid)) begin
+        fail("s_axi_awready high without a write offered in the cycle before");
+      end
+      if (awready && awready_before) fail("s_axi_awready high in two consecutive cycles");
+      if (cycle >= 2 && !read_waiting && !arready) begin
+        fail($sformatf("s_axi_arready low in cycle %0d with no read waiting", cycle));
+      end
+      write_offered_before = awvalid && wvalid && !awready;
+      awready_before = awready;
+      if (arvalid && arready) read_waiting = 1'b1;
+      if (rvalid && rready) read_waiting = 1'b0;
+
       if (!ready_seen) begin
         if (book_valid) fail("book_valid_o before initialization ended");
         if (msg_ready) begin
@@ -661,6 +698,8 @@ module tmq_book_tb;
   `include "tmq_book_tests_commands.svh"
   `include "tmq_book_tests_review.svh"
   `include "tmq_book_tests_traffic.svh"
+  `include "tmq_book_tests_random.svh"
+  `include "tmq_book_tests_targets.svh"
 
   `undef BOOK_TEST
 

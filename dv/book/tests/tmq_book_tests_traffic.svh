@@ -82,25 +82,15 @@ endtask
 
 // Counter reads during traffic see every event 16 cycles older than their handshake
 task automatic test_book_counters_in_traffic();
-  logic   [31:0] history   [longint][2];
+  logic   [31:0] lowest;
+  logic   [31:0] highest;
   logic   [31:0] value;
   logic   [ 1:0] resp;
   longint        handshake;
   int            ticket;
   int            index;
-  bit            recording;
 
-  // Keep the model's counts of adds and records by cycle
-  recording = 1'b1;
-  fork
-    while (recording) begin
-      @(posedge clk);
-      #0.1;
-      history[cycle][0] = model.counters[COUNT_ADD];
-      history[cycle][1] = model.counters[COUNT_RECORDS];
-    end
-  join_none
-
+  keep_history = 1'b1;
   for (int n = 0; n < 300; n++) begin
     void'(push(add_msg(410 + n % 7, SIDE_BID, 64'h60_0000 + 64'(n), 32'(100 + n), 32'd1)));
   end
@@ -110,22 +100,24 @@ task automatic test_book_counters_in_traffic();
     ticket = u_axi.reads_issued;
     u_axi.read(ADDR_COUNTERS + 12'(4 * index), value, resp);
     handshake = u_axi.read_cycle_of[ticket];
-    if (history.exists(handshake - 16) && history.exists(handshake)) begin
-      if (value < history[handshake-16][r%2] || value > history[handshake][r%2]) begin
-        fail($sformatf(
-             "counter %0d reads %0d at handshake %0d, model %0d to %0d",
-             index,
-             value,
-             handshake,
-             history[handshake-16][r%2],
-             history[handshake][r%2]
-             ));
-      end
-    end else begin
-      fail($sformatf("no model history around cycle %0d", handshake));
+    if (!adds_at.exists(handshake - 16)) begin
+      fail($sformatf("no model history at cycle %0d", handshake - 16));
+      continue;
+    end
+    lowest  = (r % 2 == 0) ? adds_at[handshake-16] : records_at[handshake-16];
+    highest = model.counters[index];
+    if (value < lowest || value > highest) begin
+      fail($sformatf(
+           "counter %0d reads %0d at handshake %0d, model %0d to %0d",
+           index,
+           value,
+           handshake,
+           lowest,
+           highest
+           ));
     end
   end
-  recording = 1'b0;
+  keep_history = 1'b0;
   drain();
   settle();
   note("counter reads in traffic done");
