@@ -58,6 +58,11 @@ module tmq_book_levels
 
   localparam int unsigned ROW_W = $bits(row_t);
 
+  // Level RAM halves, split on a boundary of the widest macro so that no macro is added
+  localparam int unsigned MACRO_W = 256;
+  localparam int unsigned LOW_W = (ROW_W / 2 + MACRO_W - 1) / MACRO_W * MACRO_W;
+  localparam int unsigned HIGH_W = ROW_W - LOW_W;
+
   // Level as the record shows it, quantity saturated
   function automatic logic [QTY_W-1:0] saturate(input logic [AGG_W-1:0] quantity);
     return (|quantity[AGG_W-1:QTY_W]) ? '1 : quantity[QTY_W-1:0];
@@ -128,12 +133,19 @@ module tmq_book_levels
 
   // Initialization sweep
   logic                                       init_active;
+  logic                                       init_next;
   logic        [     ADDR_W-1:0]              init_index;
+
+  // Write of the next cycle, sweep included
+  logic                                       write_select_q;
+  logic                                       write_enable_q;
+  logic        [     ADDR_W-1:0]              write_index_q;
 
   // Level RAM ports
   logic                                       ram_en;
   logic                                       ram_we;
-  logic        [     ADDR_W-1:0]              ram_addr;
+  logic        [     ADDR_W-1:0]              ram_addr_low;
+  logic        [     ADDR_W-1:0]              ram_addr_high;
   row_t                                       ram_wdata;
   row_t                                       ram_rdata;
 
@@ -265,31 +277,55 @@ module tmq_book_levels
     end
   end
 
-  // Read in cycle 6 and write in cycle 9 of an operation, which never meet
-  assign ram_en    = init_active || valid_c9 || level_op_i.valid;
-  assign ram_we    = init_active || valid_c9;
-  assign ram_wdata = init_active ? '0 : row_c9;
+  assign init_next = init_active && (init_index != ADDR_LAST);
 
-  always_comb begin
-    if (init_active) begin
-      ram_addr = init_index;
-    end else if (valid_c9) begin
-      ram_addr = ADDR_W'(instrument_c9);
+  // Register the write of the sweep or of cycle 9 a cycle ahead, so that the heavily loaded RAM
+  // pins follow registers. The write enable may also be set in the cycle after an operation, when
+  // the RAM is idle, which keeps it a register apart from the select.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_select_q <= 1'b1;
+      write_enable_q <= 1'b1;
+      write_index_q  <= '0;
     end else begin
-      ram_addr = ADDR_W'(level_op_i.instrument);
+      write_select_q <= init_next || valid_c8;
+      write_enable_q <= init_next || valid_c8 || level_op_i.valid;
+      write_index_q  <= init_next ? init_index + 1'b1 : ADDR_W'(op_c8.instrument);
     end
   end
 
+  // Read in cycle 6 and write in cycle 9 of an operation, which never meet
+  assign ram_en    = write_select_q || level_op_i.valid;
+  assign ram_we    = write_enable_q;
+  assign ram_wdata = row_c9;
+
+  // Select the two address copies in two forms that agree whenever the RAM is enabled. Synthesis
+  // would join two equal copies, and one driver for every macro misses the clock.
+  assign ram_addr_low = write_select_q ? write_index_q : ADDR_W'(level_op_i.instrument);
+  assign ram_addr_high = level_op_i.valid ? ADDR_W'(level_op_i.instrument) : write_index_q;
+
   tmq_ram_1rw #(
       .DEPTH(INSTRUMENTS),
-      .WIDTH(ROW_W)
-  ) u_ram (
+      .WIDTH(LOW_W)
+  ) u_ram_low (
       .clk    (clk),
       .en_i   (ram_en),
       .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
+      .addr_i (ram_addr_low),
+      .wdata_i(ram_wdata[LOW_W-1:0]),
+      .rdata_o(ram_rdata[LOW_W-1:0])
+  );
+
+  tmq_ram_1rw #(
+      .DEPTH(INSTRUMENTS),
+      .WIDTH(HIGH_W)
+  ) u_ram_high (
+      .clk    (clk),
+      .en_i   (ram_en),
+      .we_i   (ram_we),
+      .addr_i (ram_addr_high),
+      .wdata_i(ram_wdata[ROW_W-1:LOW_W]),
+      .rdata_o(ram_rdata[ROW_W-1:LOW_W])
   );
 
   // Cycle 6: register the operation and spot the row that cycle 7 must forward
@@ -547,10 +583,18 @@ module tmq_book_levels
     end
   end
 
+  // Hold the written row at zero through the sweep, which writes it to every row
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_c9 <= '0;
+    end else if (!init_active) begin
+      row_c9 <= row_next_c8;
+    end
+  end
+
   always_ff @(posedge clk) begin
     replace_first_c9 <= op_c8.replace_first;
     instrument_c9    <= op_c8.instrument;
-    row_c9           <= row_next_c8;
     view_before_c9   <= view_before_c8;
     blank_c9         <= blank_after_c8;
     live_delta_c9    <= live_delta_c8;
@@ -619,6 +663,16 @@ module tmq_book_levels
 
   assert property (@(posedge clk) disable iff (!rst_ni) level_op_i.valid |-> !valid_c9)
   else $error("tmq_book_levels: row read and write in one cycle");
+
+  // Write controls registered ahead agree with the write they stand for
+  assert property (@(posedge clk) disable iff (!rst_ni) write_select_q == (init_active || valid_c9))
+  else $error("tmq_book_levels: level RAM write select out of step");
+
+  assert property (@(posedge clk) disable iff (!rst_ni) ram_en |-> ram_we == write_select_q)
+  else $error("tmq_book_levels: level RAM write enable out of step");
+
+  assert property (@(posedge clk) disable iff (!rst_ni) ram_en |-> ram_addr_low == ram_addr_high)
+  else $error("tmq_book_levels: level RAM halves addressed apart");
 
   // The add half of a replace follows its delete half on the same instrument
   assert property (@(posedge clk) disable iff (!rst_ni)

@@ -52,6 +52,7 @@ module tmq_book_orders
 
   // Initialization sweep
   logic                                          sweep_active;
+  logic                                          sweep_next;
   logic           [   SET_BITS-1:0]              sweep_index;
   logic                                          init_done;
 
@@ -78,6 +79,10 @@ module tmq_book_orders
   logic                                          write_q;
   logic           [   SET_BITS-1:0]              write_set_q;
   row_t                                          write_row_q;
+
+  // Write of the next cycle, sweep included
+  logic                                          write_select_q;
+  logic                                          write_enable_q;
 
   // Cycle 3
   logic                                          valid_s3;
@@ -215,25 +220,32 @@ module tmq_book_orders
     end
   end
 
-  // Set RAM port: the sweep, the write of cycle 5 or the read of cycle 2
-  always_comb begin
-    if (sweep_active) begin
-      ram_enable = 1'b1;
-      ram_write  = 1'b1;
-      ram_addr   = sweep_index;
-      ram_wdata  = '0;
-    end else if (write_q) begin
-      ram_enable = 1'b1;
-      ram_write  = 1'b1;
-      ram_addr   = write_set_q;
-      ram_wdata  = write_row_q;
+  assign sweep_next = sweep_active && (sweep_index != SET_LAST);
+
+  // Register the write of the sweep or of cycle 5 a cycle ahead, so that the heavily loaded RAM
+  // pins follow registers. The write enable may also be set in the cycle after an operation, when
+  // the RAM is idle, which keeps it a register apart from the select.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_select_q <= 1'b1;
+      write_enable_q <= 1'b1;
+      write_set_q    <= '0;
     end else begin
-      ram_enable = read_enable;
-      ram_write  = 1'b0;
-      ram_addr   = SET_BITS'(op_i.set);
-      ram_wdata  = write_row_q;
+      write_select_q <= sweep_next || row_changed;
+      write_enable_q <= sweep_next || row_changed || op_i.valid;
+      if (sweep_next) begin
+        write_set_q <= sweep_index + 1'b1;
+      end else if (row_changed) begin
+        write_set_q <= SET_BITS'(op_s4.set);
+      end
     end
   end
+
+  // Set RAM port: the sweep, the write of cycle 5 or the read of cycle 2
+  assign ram_enable = write_select_q || read_enable;
+  assign ram_write  = write_enable_q;
+  assign ram_addr   = write_select_q ? write_set_q : SET_BITS'(op_i.set);
+  assign ram_wdata  = write_row_q;
 
   tmq_ram_1rw #(
       .DEPTH(SETS),
@@ -381,9 +393,11 @@ module tmq_book_orders
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (row_changed) begin
-      write_set_q <= SET_BITS'(op_s4.set);
+  // Keep the written row at zero through the sweep, which writes it to every set
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_row_q <= '0;
+    end else if (row_changed) begin
       write_row_q <= row_next;
     end
   end
@@ -620,6 +634,13 @@ module tmq_book_orders
 
   assert property (@(posedge clk) disable iff (!rst_ni) !(read_enable && (write_q || sweep_active)))
   else $error("tmq_book_orders: set read and write in one cycle");
+
+  // Write controls registered ahead agree with the write they stand for
+  assert property (@(posedge clk) disable iff (!rst_ni) write_select_q == (sweep_active || write_q))
+  else $error("tmq_book_orders: set RAM write select out of step");
+
+  assert property (@(posedge clk) disable iff (!rst_ni) ram_enable |-> ram_write == write_select_q)
+  else $error("tmq_book_orders: set RAM write enable out of step");
 
   // Add half right after its delete half
   assert property (@(posedge clk) disable iff (!rst_ni)
