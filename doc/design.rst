@@ -1709,6 +1709,22 @@ The delete half of a replace writes its row but gives no result, and it passes i
 to the add half beside the forwarded row. The add half then compares its final view with that
 one, so a replace publishes at most once.
 
+Table RAM ports
+~~~~~~~~~~~~~~~
+
+The address, enable and write enable pins of the table macros carry a high load, so both units
+drive them from registers. The write of the next cycle (a sweep step, or the write of cycle 5 or
+9) is registered a cycle ahead as a write select, a write enable and a write address, and the
+only logic ahead of an address pin is the mux between that address and the read address of the
+operation. The write enable register is also set in the cycle after an operation, when the RAM
+is idle, which keeps it a register of its own. The write data come straight from the registered
+row, which is reset to zero and held there through the initialization sweep.
+
+The level RAM is built as two halves, split on a macro column boundary, each with its own
+address mux to halve the load on each address net. One half selects by the write select and the
+other by the valid bit of the level operation. The two forms agree whenever the RAM is enabled,
+and synthesis cannot join them into one driver.
+
 Publisher
 ~~~~~~~~~
 
