@@ -1688,9 +1688,11 @@ takes S cycles at most (4,096 at the default size).
 Counting the first cycle after the rising edge of ``rst_ni`` as cycle 0:
 
 * While ``rst_ni`` is low, every ready and valid output of the builder is low.
-* ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` can be high from cycle 3. Reads
-  return normally during the sweep. A command written during the sweep gets SLVERR and does
-  nothing (`Builder commands`_).
+* No AXI ready is high before cycle 2. ``s_axi_arready`` is high from cycle 2 while no read is
+  waiting. ``s_axi_awready`` and ``s_axi_wready`` rise together for one cycle, the cycle after
+  the one in which ``s_axi_awvalid`` and ``s_axi_wvalid`` are both high, so a write held valid
+  through reset is accepted in cycle 3. Reads return normally during the sweep. A command
+  written during the sweep gets SLVERR and does nothing (`Builder commands`_).
 * ``msg_ready_o`` stays low until the sweep has ended and rises no later than cycle S + 16.
   STATUS bit 0 reads 1 from the cycle in which ``msg_ready_o`` first rises. A message held
   valid through the sweep is accepted in the first cycle in which ``msg_ready_o`` is high.
@@ -1942,10 +1944,11 @@ is the limit of the level book.
 Published view and records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The published view of an instrument is its three best ranked levels on each side, levels
-past the ranked count empty. While the instrument is inexact, or either of its sides is
-degraded, the view is empty on both sides, so that a consumer like the quote engine pulls its
-quotes.
+The published view of an instrument is its three best ranked levels on each side as the
+record shows them, with quantities saturated to 32 bits and levels past the ranked count empty.
+While the instrument is inexact, or either of its sides is degraded, the view is empty on both
+sides, so that a consumer like the quote engine pulls its quotes. A change that saturation
+hides is no change of the view.
 
 Every operation that reaches the level book compares the view before it with the view after
 it. When they differ, the instrument's output sequence number increments and a record with the
@@ -2029,7 +2032,8 @@ instrument that becomes inexact; each row moves the counter and sets the ERROR b
      -
 
 Decreases that find less quantity than they take make the instrument inexact as given in
-`Level book`_ (LEVEL_SHORT, ERROR level short). On a correct feed this does not happen.
+`Level book`_ (LEVEL_SHORT, ERROR level short). Because the order table governs every decrease,
+this happens only past the limits in `Builder limits`_.
 
 Operations of register commands act as follows. A clear command acts as a clear message. A
 query reads the instrument's status into the query registers and changes nothing. Neither
@@ -2040,8 +2044,10 @@ Rate, slots and credit
 
 The pipeline starts an operation in the first cycle of a slot, and slots begin every other
 cycle at a fixed phase. ``msg_ready_o`` is high only in the first cycle of a slot, so the
-builder accepts at most one message every two cycles, and after a replace it accepts nothing
-for the three cycles that follow (the add half takes the next slot). With ``book_ready_i``
+builder accepts at most one message every two cycles, and after a replace that enters the
+pipeline it accepts nothing for the three cycles that follow (the add half takes the next
+slot). A replace that the checks of `Feed sequence and message checks`_ drop takes one slot
+only. With ``book_ready_i``
 high and no command waiting, ``msg_ready_o`` is high in every slot after the sweep, so one
 message every two cycles and one replace every four are sustained whatever the mix of
 instruments, sets and kinds.
@@ -2121,8 +2127,11 @@ earlier than the cycle after its address handshake. Registers of the builder:
      - R
      - Counters, below
 
-Every other address is unmapped: a read returns 0 and a write does nothing, both with OKAY.
-Bits above a register's fields read as 0.
+Every other address is unmapped: a read returns 0 and a write does nothing, both with OKAY. A
+write to a read-only register does nothing and gets OKAY. Bits above a register's fields read as
+0 and are ignored when written, so CLEAR and QUERY take the instrument from bits 9:0 alone.
+QUERY and the three query result registers read 0 after reset until the first query completes,
+and a refused query leaves them unchanged.
 
 ERROR bits: 0 stale, 1 gap, 2 drop (unknown kind, instrument out of range or zero
 quantity), 3 unknown reference, 4 duplicate, 5 mismatch, 6 table full, 7 over-reduce, 8 level
@@ -2222,7 +2231,8 @@ a query until its result is in QUERY_BOOK, QUERY_ORDERS and QUERY_SEQ. STATUS bi
 from the cycle after the write handshake until the response is valid. A command gets SLVERR
 and does nothing when it is written during the initialization sweep, or when CLEAR or QUERY
 names an instrument of ``instruments`` or more. A write of CONTROL with bit 0 clear and
-bit 1 set is not a command and is never refused.
+bit 1 set is not a command and is never refused. With both bits set, the counters are cleared
+even when the clear-all is refused.
 
 Each clear of a clear-all acts as a clear message of its instrument: it publishes an empty
 record if the instrument's view was not already empty, and the output sequence numbers go on.
