@@ -38,7 +38,12 @@ module tmq_book_levels_formal_dut
     output logic           [      ROW_W-1:0]  read_row_c7_o,
     output level_op_t                         op_c8_o,
     output logic           [      ROW_W-1:0]  row_c8_o,
-    output logic           [     VIEW_W-1:0]  view_before_c8_o
+    output logic           [     VIEW_W-1:0]  view_before_c8_o,
+    output logic                              write_select_o,
+    output logic                              write_enable_o,
+    output logic                              write_index_o,
+    output logic                              ram_enable_o,
+    output logic                              ram_same_address_o
 );
 
   localparam cfg_t FORMAL_CFG = '{
@@ -64,10 +69,12 @@ module tmq_book_levels_formal_dut
       .events_o        (events_o)
   );
 
-  // Bring out the level rows held in flops
+  // Bring out the level rows, held in flops as two halves
   always_comb begin
     for (int unsigned instrument = 0; instrument < INSTRUMENTS; instrument++) begin
-      rows_o[instrument] = u_levels.u_ram.g_flops.mem[instrument];
+      rows_o[instrument] = {
+        u_levels.u_ram_high.g_flops.mem[instrument], u_levels.u_ram_low.g_flops.mem[instrument]
+      };
     end
   end
 
@@ -89,6 +96,13 @@ module tmq_book_levels_formal_dut
   assign op_c8_o            = u_levels.op_c8;
   assign row_c8_o           = u_levels.row_c8;
   assign view_before_c8_o   = u_levels.view_before_c8;
+
+  // Bring out the RAM controls registered a cycle ahead
+  assign write_select_o     = u_levels.write_select_q;
+  assign write_enable_o     = u_levels.write_enable_q;
+  assign write_index_o      = 1'(u_levels.write_index_q);
+  assign ram_enable_o       = u_levels.ram_en;
+  assign ram_same_address_o = u_levels.ram_addr_low == u_levels.ram_addr_high;
 
 endmodule
 
@@ -166,6 +180,11 @@ module tmq_book_levels_formal
   level_op_t                         op_c8;
   row_t                              row_c8;
   view_t                             view_before_c8;
+  logic                              write_select;
+  logic                              write_enable;
+  logic                              write_index;
+  logic                              ram_enable;
+  logic                              ram_same_address;
 
   initial started = 1'b0;
   always @(posedge clk) begin
@@ -198,7 +217,12 @@ module tmq_book_levels_formal
       .read_row_c7_o     (read_row_c7),
       .op_c8_o           (op_c8),
       .row_c8_o          (row_c8),
-      .view_before_c8_o  (view_before_c8)
+      .view_before_c8_o  (view_before_c8),
+      .write_select_o    (write_select),
+      .write_enable_o    (write_enable),
+      .write_index_o     (write_index),
+      .ram_enable_o      (ram_enable),
+      .ram_same_address_o(ram_same_address)
   );
 
   // Apply the level rule of the specification, one operation at a time
@@ -627,6 +651,13 @@ module tmq_book_levels_formal
       assert (init_active == !init_done);
       assert (valid_c7 == op_h7.valid && valid_c8 == op_h8.valid);
       assert (valid_c9 == valid_h9);
+      assert (write_select == (init_active || valid_c9));
+      assert (!ram_enable || (write_enable == write_select && ram_same_address));
+      if (init_active) begin
+        assert (write_index == init_index && row_c9 == '0);
+      end else if (valid_c9) begin
+        assert (write_index == 1'(instrument_c9));
+      end
     end
     if (running && init_active) begin
       assert (model_row == '0 && !valid_c9 && !op_h7.valid && !op_h8.valid);

@@ -41,7 +41,10 @@ module tmq_book_orders_formal_dut
     output logic                                        same_set_s3_o,
     output logic           [WAYS*WAY_W-1:0]             read_row_o,
     output logic                                        row_unique_o,
-    output logic                                        stash_unique_o
+    output logic                                        stash_unique_o,
+    output logic                                        write_select_o,
+    output logic                                        write_enable_o,
+    output logic                                        ram_enable_o
 );
 
   localparam cfg_t FORMAL_CFG = '{
@@ -89,6 +92,11 @@ module tmq_book_orders_formal_dut
   assign op_s3_o               = u_orders.op_s3;
   assign same_set_s3_o         = u_orders.same_set_s3;
   assign read_row_o            = u_orders.ram_rdata;
+
+  // Bring out the RAM controls registered a cycle ahead
+  assign write_select_o        = u_orders.write_select_q;
+  assign write_enable_o        = u_orders.write_enable_q;
+  assign ram_enable_o          = u_orders.ram_enable;
 
   // The uniqueness checks of the unit's own assertions
   assign row_unique_o          = u_orders.check_row_unique;
@@ -165,6 +173,9 @@ module tmq_book_orders_formal
   row_t                                   read_row;
   logic                                   row_unique;
   logic                                   stash_unique;
+  logic                                   write_select;
+  logic                                   write_enable;
+  logic                                   ram_enable;
 
   initial started = 1'b0;
   always @(posedge clk) begin
@@ -198,7 +209,10 @@ module tmq_book_orders_formal
       .same_set_s3_o        (same_set_s3),
       .read_row_o           (read_row),
       .row_unique_o         (row_unique),
-      .stash_unique_o       (stash_unique)
+      .stash_unique_o       (stash_unique),
+      .write_select_o       (write_select),
+      .write_enable_o       (write_enable),
+      .ram_enable_o         (ram_enable)
   );
 
   function automatic logic table_kind(input op_kind_e kind);
@@ -576,9 +590,12 @@ module tmq_book_orders_formal
       assert (sweep_active == !init_done);
       assert (valid_s3 == op_h3.valid && valid_s4 == op_h4.valid);
       assert (valid_s5 == expect_level_s5.valid);
+      assert (write_select == (sweep_active || write));
+      assert (!ram_enable || write_enable == write_select);
     end
     if (running && sweep_active) begin
       assert (model_live == '0 && stash_valid == '0 && !write);
+      assert (write_set == sweep_index && write_row == '0);
       assert (!op_h3.valid && !op_h4.valid && !expect_level_s5.valid && !expect_level_s6.valid);
       assert (expect_events_s5 == '0 && expect_events_s6 == '0);
       for (int unsigned set = 0; set < SETS; set++) begin
