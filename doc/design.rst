@@ -1745,3 +1745,121 @@ follows, or for a query follows the level book's result, which loads the query r
 same cycle. The unit keeps its own copy of the slot phase, so STATUS bit 0 rises in the cycle in
 which ``msg_ready_o`` first rises. Event pulses from the four units are registered once and then
 drive the counters, the sticky ERROR bits and the LIVE count, whose peak follows it by one cycle.
+
+Builder proofs
+~~~~~~~~~~~~~~
+
+Three SymbiYosys harnesses in ``formal/book`` prove the order table, the level book and the
+record credit at a small size: 2 instruments, 2 sets of 2 ways, a stash of 2 and 4 ranked levels
+per side. Each reads its units in two passes, like the decision unit's harness, and states every
+property as one expression over registered history. Reset is applied in the first cycle only,
+and the RAM wrapper keeps both tables in flops at this size, so the harnesses see every row.
+
+The order table harness (``tmq_book_orders_formal``) issues operations as the intake does: one
+in the first cycle of every slot after the sweep, the add half of a replace exactly one slot
+after its delete half, references below 8 with their set from the XOR fold, and prices and
+quantities below 4, with the quantity of an add, reduce or add half never zero. It keeps a model
+of the table in which every operation takes effect at once, in issue order: for each reference,
+whether it is live, whether it sits in a way or in the stash, and its instrument, side, price and
+remaining quantity. Room for an add is counted from the live orders of the set and of the stash.
+The harness assumes that no epoch reaches 65,535, which stays inside the table's limit on clears.
+
+The level book harness (``tmq_book_levels_formal``) sends level operations as the order table
+does, one a slot after the sweep, with the add half of a replace one slot after its delete half
+on the same instrument, prices below 8 and quantities from 1 to 3. Its model applies the level
+rule of the interface specification to a row per instrument, one operation at a time, carries
+the view before a delete half to its add half, and predicts each result, record, query status
+and event. Aggregates are assumed to stay below 2^47, inside the level book's limit.
+
+The credit harness (``tmq_book_credit_formal``) connects the intake to the publisher and
+replaces the order table and level book with an 8-cycle delay from ``op_o`` to the result. The
+delete half of a replace gives no result, and the publish flag of every other result is a free
+input. Messages, commands, the record port's ready and the end of the sweep are free, except
+that a message or command that is not taken holds until it is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - Statement
+   * - Live once
+     - No reference is live twice over every set row (the pending write included) and the
+       stash. The written row and the stash never repeat a reference.
+   * - Order table one at a time
+     - Every level operation and event of the order table equals what the model gives for the
+       same operation, whatever the sets and instruments of consecutive slots.
+   * - Levels sorted
+     - Every level row, and every row written, holds at most 4 ranked levels per side, strictly
+       sorted best first with nonzero quantities and empty past the count, with the bound
+       cleared when no unranked quantity is held and behind every ranked level.
+   * - Level book one at a time
+     - Every result, publish flag, record, query status and event of the level book equals what
+       the model gives, replaces and consecutive operations on one instrument included.
+   * - No FIFO overflow
+     - No record is written while the free count is 0, and the FIFO and output register never
+       hold more than 8 records. A cover reaches each case of finding B5: a replace taken with
+       7 of 8 entries held, whose record then takes the last entry, and a clear command taking
+       the last entry while a message waits with ``msg_ready_o`` low.
+
+The model equality of each table carries the induction, with a few invariants on the pipeline
+registers, the sweep and, for the credit, the count of records owed an entry, which never
+exceeds the free count. Each property stands as a concurrent assertion in its unit as well:
+``tmq_book_orders`` checks the written row and the stash for a repeated reference and that the
+next slot on a set sees the row written before it, ``tmq_book_levels`` checks the written row's
+order and bound, the forwarded row and the view carried through a replace, and
+``tmq_book_publish`` and ``tmq_book_intake`` check the free count and the credit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Harness
+     - Task
+     - Result
+     - Run time
+   * - Order table
+     - ``prove``
+     - Passed (k-induction, depth 8)
+     - 86 to 136 s
+   * - Order table
+     - ``cover``
+     - All five covers reached by step 20 (depth 24)
+     - 84 to 113 s
+   * - Level book
+     - ``prove``
+     - Passed (k-induction, depth 4)
+     - 2 to 2.5 min
+   * - Level book
+     - ``cover``
+     - All six covers reached by step 16 (depth 20)
+     - 4 min
+   * - Credit
+     - ``prove``
+     - Passed (k-induction, depth 12)
+     - 2 s
+   * - Credit
+     - ``cover``
+     - All three covers reached by step 37 (depth 44)
+     - 8 s
+
+The times were measured on a shared machine, both alone and under ``make formal``, which runs
+the two tasks of a harness side by side. Every proof is unbounded, because each induction closed
+at the depth given.
+
+To check that the proofs can fail, each ``prove`` task was run against a copy of the RTL with
+one fault. Each fault made the induction fail, so the task did not pass, and a bounded check
+from reset found a counterexample to the order table and credit faults at steps 9 and 18.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Harness
+   * - Order table forwards no row (``row_s3`` always the RAM's)
+     - Order table
+   * - Level book forwards no row (``row_c7`` always the RAM's)
+     - Level book
+   * - Add half of a replace compares with its own view before (``carried_c7`` low)
+     - Level book
+   * - Credit taken when the free count equals the operations in flight
+     - Credit

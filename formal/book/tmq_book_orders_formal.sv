@@ -573,7 +573,7 @@ module tmq_book_orders_formal
       // 1. A reference is live at most once over every set row and the stash
       assert (table_unique);
 
-      // 1a. The unit's own form: the written row and the stash repeat no reference
+      // 1a. The written row and the stash repeat no reference, as the unit asserts
       assert (!write || row_unique);
       assert (stash_unique);
 
