@@ -12,6 +12,7 @@ export TMQ_SIM_RANDOM_ARGS = --two-state=random:{seed} --two-state-module $(TOP)
 # Builder top-level testbench runs, passed to the runner by the Makefile
 BOOK_SIM = $(SIM_RUN) --top $(BOOK_TB_TOP) -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F)
 BOOK_SIM_RANDOM_ARGS = --two-state=random:{seed} --two-state-module $(BOOK_TOP)
+BOOK_SIM_SMALL_ARGS = -D TMQ_BOOK_SMALL
 
 # Gate-level run of the synthesized netlist with the platform's cell models, timing off,
 # from unknown values; only the packages of the RTL list are compiled beside the netlist
