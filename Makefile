@@ -134,7 +134,8 @@ test-engine:
 test-book:
 	@mkdir -p $(BUILD)/test
 	@echo "test: builder top-level list"
-	@TMQ_SIM="$(BOOK_SIM)" TMQ_SIM_RANDOM_ARGS="$(BOOK_SIM_RANDOM_ARGS)" TMQ_TEST_DIR=$(BUILD)/test/book \
+	@TMQ_SIM="$(BOOK_SIM)" TMQ_SIM_RANDOM_ARGS="$(BOOK_SIM_RANDOM_ARGS)" \
+	  TMQ_SIM_SMALL_ARGS="$(BOOK_SIM_SMALL_ARGS)" TMQ_TEST_DIR=$(BUILD)/test/book \
 	  $(PYTHON) dv/run_tests.py --list dv/book/tests.list 2>&1 | tee $(BUILD)/test/book.log
 
 # Sum the unit benches and both top-level lists into one closing line

@@ -19,6 +19,9 @@ In each, {test} and {seed} are replaced per run.
   TMQ_SIM              command that runs the testbench top, from the repository root
   TMQ_SIM_ARGS         words added to every run
   TMQ_SIM_RANDOM_ARGS  words added to runs marked random_init (random start state)
+  TMQ_SIM_X_ARGS       words added to runs marked with the option x (upper-cased
+                       here), such as TMQ_SIM_SMALL_ARGS for small; an option
+                       whose variable is not set fails its run
   TMQ_SIM_COMPILE      run once before the tests (optional)
   TMQ_SIM_JOBS         parallel runs (default: the number of cores)
   TMQ_SIM_TIMEOUT      seconds per test (default 900)
@@ -66,12 +69,23 @@ def fill(template, **values):
     return template
 
 
+def option_variable(option):
+    """Return the environment variable that holds the words of a test option."""
+    if option == "random_init":
+        return "TMQ_SIM_RANDOM_ARGS"
+    return f"TMQ_SIM_{option.upper()}_ARGS"
+
+
 def run_one(name, seed, options, log_dir, timeout):
     """Run one test and return (status, detail, seconds)."""
     words = [os.environ["TMQ_SIM"], os.environ.get("TMQ_SIM_ARGS", "")]
-    if "random_init" in options:
-        random_args = os.environ.get("TMQ_SIM_RANDOM_ARGS", "")
-        words.append(random_args)
+
+    # Refuse an option that the environment gives no words for, rather than run without it
+    for option in options:
+        variable = option_variable(option)
+        if variable not in os.environ:
+            return "FAIL", f"option {option} needs {variable}, which is not set", 0.0
+        words.append(os.environ[variable])
     words.append(f"+TEST={name} +SEED={seed}")
     command = fill(" ".join(words), test=name, seed=seed)
     log_path = os.path.join(log_dir, f"{name}_{seed}.log")
@@ -162,11 +176,19 @@ def main():
             counts["failed"] += 1
             print(f"FAIL  {name} seed {seed}  {seconds:.0f} s  {detail}", flush=True)
 
-    # The first run alone fills the simulator's cache when there is no compile step
+    # The first run of each set of options alone fills the simulator's cache when there is no
+    # compile step, because options such as small build a different testbench
     remaining = list(tests)
-    if remaining and not compile_command.strip():
-        name, seed, options = remaining.pop(0)
-        report(name, seed, run_one(name, seed, options, log_dir, timeout))
+    if not compile_command.strip():
+        seen = set()
+        for test in list(remaining):
+            key = tuple(sorted(test[2]))
+            if key in seen:
+                continue
+            seen.add(key)
+            remaining.remove(test)
+            name, seed, options = test
+            report(name, seed, run_one(name, seed, options, log_dir, timeout))
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(run_one, name, seed, options, log_dir, timeout): (name, seed)
