@@ -20,7 +20,12 @@ module tmq_book_tb;
   import tmq_book_model_pkg::*;
   import tmq_book_tb_pkg::*;
 
+`ifdef TMQ_BOOK_SMALL
+  // Sizes at which sets, ways, the stash and the ranked levels fill and collide all the time
+  localparam cfg_t CFG = '{instruments: 4, sets: 4, ways: 2, stash: 2, levels: 4};
+`else
   localparam cfg_t CFG = CFG_DEFAULT;
+`endif
   localparam int unsigned SET_BITS = $clog2(CFG.sets);
   localparam longint READY_LIMIT = longint'(CFG.sets) + 16;
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -376,7 +381,9 @@ module tmq_book_tb;
                             cycle: cycle, resolved: 1'b0, resp: RESP_OKAY});
           writes_open.push_back('{address: awaddr, data: wdata, cycle: cycle, command: 1'b1,
                                 before_ready: !ready_seen});
-          command_cycle = cycle;
+
+          // A refused command enters nothing, so message ready need not fall for it
+          if (!model.command_refused(awaddr, wdata)) command_cycle = cycle;
           if (awaddr == ADDR_CONTROL && ready_seen) clear_all_cycle = cycle;
         end else begin
           writes_open.push_back('{address: awaddr, data: wdata, cycle: cycle, command: 1'b0,
@@ -461,7 +468,8 @@ module tmq_book_tb;
         fail($sformatf("msg_ready_o high %0d cycles after a replace", cycle - replace_cycle));
       end
       if (msg_ready && cycle == command_cycle + 1) fail("msg_ready_o high after a command");
-      if (msg_ready && cycle > clear_all_cycle && cycle <= clear_all_cycle + 2046) begin
+      if (msg_ready && cycle > clear_all_cycle &&
+          cycle <= clear_all_cycle + 2 * longint'(CFG.instruments) - 2) begin
         fail($sformatf("msg_ready_o high %0d cycles into a clear-all", cycle - clear_all_cycle));
       end
       ready_before = msg_ready;
@@ -700,6 +708,7 @@ module tmq_book_tb;
   `include "tmq_book_tests_traffic.svh"
   `include "tmq_book_tests_random.svh"
   `include "tmq_book_tests_targets.svh"
+  `include "tmq_book_tests_small.svh"
 
   `undef BOOK_TEST
 
