@@ -383,7 +383,7 @@ module tmq_book_tb;
                                 before_ready: !ready_seen});
 
           // A refused command enters nothing, so message ready need not fall for it
-          if (!model.command_refused(awaddr, wdata)) command_cycle = cycle;
+          if (ready_seen && !model.command_refused(awaddr, wdata)) command_cycle = cycle;
           if (awaddr == ADDR_CONTROL && ready_seen) clear_all_cycle = cycle;
         end else begin
           writes_open.push_back('{address: awaddr, data: wdata, cycle: cycle, command: 1'b0,

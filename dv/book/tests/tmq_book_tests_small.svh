@@ -347,6 +347,7 @@ task automatic test_book_small_churn();
     small_hot = $urandom_range(CFG.instruments - 1);
     if ($urandom_range(2) == 0) u_sink.set_random(100 + $urandom_range(900));
     else u_sink.set_ready();
+    u_feed.idle_permille = ($urandom_range(2) == 0) ? $urandom_range(700) : 0;
     for (int part = 0; part < 4; part++) begin
       small_run(mix, 80 + $urandom_range(120), $sformatf("churn round %0d part %0d", round, part));
       small_register_action(mix, $sformatf("churn round %0d", round));
@@ -458,6 +459,7 @@ task automatic test_book_small_levels();
     clear_all();
     planner.clear_all();
     planner.published.delete();
+    u_feed.idle_permille = ($urandom_range(3) == 0) ? $urandom_range(500) : 0;
     small_run(mix, 400, $sformatf("levels round %0d, band %0d", round, mix.band));
     if (round % 32 == 31) small_check($sformatf("levels round %0d", round));
   end
@@ -793,7 +795,72 @@ task automatic test_book_small_directed();
   for (int i = 0; i < 4; i++) small_refused_command();
   u_axi.write_ok(ADDR_CLEAR, 32'h0000_0402);
   planner.clear(2);
+  u_axi.write_ok(ADDR_QUERY, 32'h0000_FC01);
+  check_reg(ADDR_QUERY, "query with high bits, QUERY");
+  check_reg(ADDR_QUERY_BOOK, "query with high bits, QUERY_BOOK");
+  check_reg(ADDR_SIZE, "SIZE");
   small_check("out of range");
+
+  // A replace or clear dropped by the checks takes one slot, so the next message follows in two cycles
+  drain();
+  u_feed.forget();
+  void'(small_push(replace_msg(5, r[1][0], r[1][5], 100, 1)));
+  void'(small_push(add_msg(3, SIDE_BID, r[3][5], 77, 1)));
+  void'(small_push(replace_msg(1000, r[2][0], r[2][5], 100, 1)));
+  void'(small_push(add_msg(3, SIDE_BID, r[0][5], 78, 1)));
+  drain();
+  for (int i = 1; i < 4; i++) begin
+    if (u_feed.handshake_cycles[i] - u_feed.handshake_cycles[i-1] != 2) begin
+      fail($sformatf("message %0d behind a dropped replace taken %0d cycles after the one before", i,
+                     u_feed.handshake_cycles[i] - u_feed.handshake_cycles[i-1]));
+    end
+  end
+  small_check("dropped replaces");
+endtask
+
+// Commands written at every cycle around the end of the short initialization sweep
+task automatic test_book_small_sweep();
+  logic [ 1:0] resp;
+  int          ticket;
+  int unsigned instrument;
+  logic [11:0] address;
+  if (!small_config()) return;
+  watchdog(1_000_000);
+  traffic_start();
+  for (int delay = 0; delay < 12; delay++) begin
+    for (int kind = 0; kind < 3; kind++) begin
+      // Build a book on one instrument so that a clear publishes
+      instrument = $urandom_range(CFG.instruments - 1);
+      void'(small_push(add_msg(instrument, SIDE_BID, small_reference(instrument, 0), 100, 3)));
+      settle();
+      address = (kind == 0) ? ADDR_CLEAR : (kind == 1) ? ADDR_QUERY : ADDR_CONTROL;
+
+      // Reset, and offer the command a number of cycles after the release
+      @(negedge clk);
+      rst_ni = 1'b0;
+      step(3);
+      traffic_start();
+      rst_ni = 1'b1;
+      step(delay);
+      ticket = u_axi.write_start(address, (kind == 2) ? 32'h1 : 32'(instrument));
+      u_axi.write_wait(ticket, resp);
+      wait_ready();
+      note($sformatf("sweep: %s written in cycle %0d, message ready rose in %0d, answered %0d",
+                     kind == 0 ? "CLEAR" : kind == 1 ? "QUERY" : "clear-all",
+                     u_axi.write_cycle_of[ticket], ready_cycle, resp));
+      if (u_axi.write_cycle_of[ticket] < ready_cycle && resp != RESP_SLVERR) begin
+        fail("command written during the sweep not refused");
+      end
+      if (u_axi.write_cycle_of[ticket] >= ready_cycle && resp != RESP_OKAY) begin
+        fail("command written after the sweep refused");
+      end
+      check_reg(ADDR_STATUS, "sweep, STATUS");
+      check_reg(ADDR_QUERY, "sweep, QUERY");
+      check_reg(ADDR_QUERY_BOOK, "sweep, QUERY_BOOK");
+      settle();
+    end
+  end
+  small_check("commands around the sweep");
 endtask
 
 // A set written once after a clear forgets its stale way and stash entry for good, even after
@@ -847,6 +914,7 @@ endtask
 
 `BOOK_TEST("book_small_directed", test_book_small_directed)
 `BOOK_TEST("book_small_epoch_wrap", test_book_small_epoch_wrap)
+`BOOK_TEST("book_small_sweep", test_book_small_sweep)
 `BOOK_TEST("book_small_query_behind", test_book_small_query_behind)
 `BOOK_TEST("book_small_churn", test_book_small_churn)
 `BOOK_TEST("book_small_epochs", test_book_small_epochs)
