@@ -102,7 +102,10 @@ lint-book:
 	@echo "lint: $(BOOK_TB_TOP)"
 	$(VERILATOR_LINT) --top-module $(BOOK_TB_TOP) -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F)
 	$(SLANG_LINT) --top $(BOOK_TB_TOP) -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F)
-	@echo "lint: 3 builder builds clean"
+	@echo "lint: $(BOOK_TB_TOP) at the small configuration"
+	$(VERILATOR_LINT) -DTMQ_BOOK_SMALL --top-module $(BOOK_TB_TOP) -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F)
+	$(SLANG_LINT) -DTMQ_BOOK_SMALL --top $(BOOK_TB_TOP) -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F)
+	@echo "lint: 4 builder builds clean"
 
 # Run one unit testbench and add its closing line to the running sums. A bench that exits with
 # an error or prints no closing line counts one failure more.
