@@ -495,13 +495,17 @@ task automatic test_book_small_reset();
     u_feed.queue.delete();
     @(negedge clk);
     rst_ni = 1'b0;
-    u_axi.abandon();
     step(1 + $urandom_range(8));
-    while (!u_axi.idle()) step();
+
+    // Give up the responses that the reset took away, after a step so that an access taken in
+    // the cycle of the reset is waiting by then. A write still offered is taken after the release.
+    u_axi.abandon();
+    while (u_axi.write_waiting || u_axi.read_waiting) step();
     u_feed.flush();
     traffic_start();
     rst_ni = 1'b1;
     wait_ready();
+    while (!u_axi.idle()) step();
     u_sink.set_ready();
     if (round % 16 == 15) small_check($sformatf("reset round %0d", round));
   end
@@ -770,6 +774,29 @@ task automatic test_book_small_directed();
   small_where(r[3][4], -1, 0, "stale stash: entry 0 freed");
   small_check("stash and stale ways");
   small_probe(3, "probe after the stale stash");
+
+  // The add half of a replace takes the stash entry that its delete half freed, in another set
+  clear_all();
+  planner.clear_all();
+  planner.published.delete();
+  small_step(add_msg(0, SIDE_BID, r[0][0], 100, 2), OUTCOME_STORED, "handover: set 0 way 0");
+  small_step(add_msg(0, SIDE_BID, r[0][1], 99, 2), OUTCOME_STORED, "handover: set 0 way 1");
+  small_step(add_msg(1, SIDE_ASK, r[1][0], 200, 2), OUTCOME_STORED, "handover: set 1 way 0");
+  small_step(add_msg(1, SIDE_ASK, r[1][1], 201, 2), OUTCOME_STORED, "handover: set 1 way 1");
+  small_step(add_msg(0, SIDE_BID, r[0][2], 98, 2), OUTCOME_STORED, "handover: entry 0");
+  small_step(add_msg(0, SIDE_BID, r[0][3], 97, 2), OUTCOME_STORED, "handover: entry 1");
+  small_step(replace_msg(0, r[0][3], r[1][2], 96, 3), OUTCOME_REPLACED, "handover: entry 1 to set 1");
+  small_where(r[1][2], -1, 1, "handover: entry 1 to set 1");
+  small_step(replace_msg(0, r[0][2], r[1][3], 95, 3), OUTCOME_REPLACED, "handover: entry 0 to set 1");
+  small_where(r[1][3], -1, 0, "handover: entry 0 to set 1");
+  small_step(replace_msg(0, r[0][0], r[1][4], 94, 3), OUTCOME_TABLE_FULL, "handover: way of set 0 to full set 1");
+  small_step(replace_msg(1, r[1][3], r[0][0], 202, 3), OUTCOME_REPLACED, "handover: entry 0 back to set 0");
+  small_where(r[0][0], 0, -1, "handover: entry 0 back to set 0");
+  small_step(add_msg(2, SIDE_BID, r[2][0], 300, 1), OUTCOME_STORED, "handover: set 2");
+  small_step(add_msg(2, SIDE_BID, r[1][5], 301, 1), OUTCOME_STORED, "handover: entry 0 free");
+  small_where(r[1][5], -1, 0, "handover: entry 0 free");
+  small_check("stash handed from a replace's delete half to its add half");
+  small_probe(3, "probe after the handover");
 
   // Extreme prices: a bid bound of 0 and asks at the top of the range
   clear_all();
