@@ -78,8 +78,12 @@ function automatic price_t small_price(int unsigned instrument, side_e side, int
   return mid + price_t'(1 + $urandom_range(band - 1));
 endfunction
 
-// Mostly tiny quantities, so that reduces often take an order or a level to exactly zero
+int unsigned small_large_permille = 0;
+
+// Mostly tiny quantities, so that reduces often take an order or a level to exactly zero, and
+// now and then one near 2^32 so that levels saturate
 function automatic quantity_t small_quantity();
+  if ($urandom_range(999) < small_large_permille) return 32'hF000_0000 | quantity_t'($urandom_range(32'h0FFF_FFFF));
   if ($urandom_range(9) == 0) return quantity_t'(1 + $urandom_range(5000));
   return quantity_t'(1 + $urandom_range(6));
 endfunction
@@ -121,9 +125,10 @@ endfunction
 // Queue a message of an instrument out of range, of any kind
 function automatic void small_out_of_range();
   msg_t msg;
-  msg = make_msg(msg_kind_e'($urandom_range(5)), CFG.instruments + $urandom_range(1023 - CFG.instruments),
+  msg = make_msg(KIND_ADD, CFG.instruments + $urandom_range(1023 - CFG.instruments),
                  side_e'($urandom_range(1)), small_live_reference(), small_any_reference(),
-                 price_t'(1000), quantity_t'(1 + $urandom_range(3)));
+                 price_t'(1000), quantity_t'($urandom_range(3)));
+  msg.kind = msg_kind_e'($urandom_range(7));
   void'(small_push(msg));
 endfunction
 
@@ -460,6 +465,7 @@ task automatic test_book_small_levels();
     planner.clear_all();
     planner.published.delete();
     u_feed.idle_permille = ($urandom_range(3) == 0) ? $urandom_range(500) : 0;
+    small_large_permille = ($urandom_range(3) == 0) ? 100 : 0;
     small_run(mix, 400, $sformatf("levels round %0d, band %0d", round, mix.band));
     if (round % 32 == 31) small_check($sformatf("levels round %0d", round));
   end
@@ -469,6 +475,7 @@ task automatic test_book_small_levels();
     if (predicted_log[n].bid[2].quantity != 0 && predicted_log[n].ask[2].quantity != 0) full_records++;
     if (predicted_log[n].bid[0].quantity == 0 && predicted_log[n].ask[0].quantity == 0) degraded_records++;
   end
+  small_large_permille = 0;
   note($sformatf("%0d unranked pushes, %0d level shorts, %0d records with three levels a side, %0d empty",
                  model.counters[COUNT_UNRANKED_PUSH], model.counters[COUNT_LEVEL_SHORT], full_records,
                  degraded_records));
@@ -797,6 +804,23 @@ task automatic test_book_small_directed();
   small_where(r[1][5], -1, 0, "handover: entry 0 free");
   small_check("stash handed from a replace's delete half to its add half");
   small_probe(3, "probe after the handover");
+
+  // References 0 and all ones, which an empty way or stash entry must never match
+  clear_all();
+  planner.clear_all();
+  planner.published.delete();
+  small_step(delete_msg(0, 64'd0), OUTCOME_UNKNOWN, "reference 0: unknown at first");
+  small_step(add_msg(0, SIDE_BID, 64'd0, 100, 1), OUTCOME_STORED, "reference 0: add");
+  small_step(add_msg(0, SIDE_BID, '1, 101, 1), OUTCOME_STORED, "all ones: add");
+  small_step(add_msg(1, SIDE_BID, r[0][0], 200, 1), OUTCOME_STORED, "reference 0: set 0 to the stash");
+  small_step(add_msg(1, SIDE_BID, 64'd0, 201, 1), OUTCOME_DUPLICATE, "reference 0: duplicate");
+  small_step(delete_msg(0, 64'd0), OUTCOME_REMOVED, "reference 0: delete");
+  small_step(delete_msg(0, 64'd0), OUTCOME_UNKNOWN, "reference 0: unknown again");
+  small_step(replace_msg(0, '1, 64'd0, 102, 2), OUTCOME_REPLACED, "reference 0: replaced into");
+  small_step(clear_msg(0), OUTCOME_CLEARED, "reference 0: clear");
+  small_step(execute_msg(0, 64'd0, 1), OUTCOME_UNKNOWN, "reference 0: unknown after the clear");
+  small_step(add_msg(2, SIDE_ASK, 64'd0, 300, 1), OUTCOME_STORED, "reference 0: add after the clear");
+  small_check("references 0 and all ones");
 
   // Extreme prices: a bid bound of 0 and asks at the top of the range
   clear_all();
