@@ -257,18 +257,29 @@ coverage-engine:
 BOOK_COVER := dv/book/tb/tmq_book_cover.sv
 COVERAGE_BUILD_JOBS ?= 0
 
+BOOK_COVERAGE_BUILD = $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user --x-assign unique \
+  --x-initial unique --timescale 1ns/1ps -Wno-fatal lint/verilator.vlt --top-module $(BOOK_TB_TOP) \
+  -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F) $(BOOK_COVER) -o V$(BOOK_TB_TOP) -j $(COVERAGE_BUILD_JOBS)
+BOOK_COVERAGE_ARGS = +verilator+seed+{seed} +verilator+rand+reset+2 \
+  +verilator+coverage+file+$(BUILD)/coverage-book/{test}_{seed}.dat
+
+# Tests marked small need a testbench built with the small sizes, so they run from a second build
 coverage-book:
 	@mkdir -p $(BUILD)/coverage-book
 	@echo "coverage: build $(BOOK_TB_TOP) with line and branch coverage"
-	$(VERILATOR) --binary --timing --assert --coverage-line --coverage-user --x-assign unique --x-initial unique --timescale 1ns/1ps \
-	  -Wno-fatal lint/verilator.vlt --top-module $(BOOK_TB_TOP) \
-	  -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F) $(BOOK_COVER) \
-	  --Mdir $(BUILD)/coverage-book/obj -o V$(BOOK_TB_TOP) -j $(COVERAGE_BUILD_JOBS)
+	$(BOOK_COVERAGE_BUILD) --Mdir $(BUILD)/coverage-book/obj
+	@echo "coverage: build $(BOOK_TB_TOP) at the small configuration"
+	$(BOOK_COVERAGE_BUILD) -DTMQ_BOOK_SMALL --Mdir $(BUILD)/coverage-book/obj-small
+	grep -vw small dv/book/tests.list > $(BUILD)/coverage-book/default.list
+	grep -w small dv/book/tests.list > $(BUILD)/coverage-book/small.list
 	rm -f $(BUILD)/coverage-book/*.dat
 	@status=0; \
 	  TMQ_SIM="$(BUILD)/coverage-book/obj/V$(BOOK_TB_TOP)" TMQ_SIM_RANDOM_ARGS= TMQ_TEST_DIR=$(BUILD)/coverage-book/logs \
-	  TMQ_SIM_ARGS="+verilator+seed+{seed} +verilator+rand+reset+2 +verilator+coverage+file+$(BUILD)/coverage-book/{test}_{seed}.dat" \
-	  $(PYTHON) dv/run_tests.py --list dv/book/tests.list || status=1; \
+	  TMQ_SIM_ARGS="$(BOOK_COVERAGE_ARGS)" \
+	  $(PYTHON) dv/run_tests.py --list $(BUILD)/coverage-book/default.list || status=1; \
+	  TMQ_SIM="$(BUILD)/coverage-book/obj-small/V$(BOOK_TB_TOP)" TMQ_SIM_RANDOM_ARGS= TMQ_SIM_SMALL_ARGS= \
+	  TMQ_TEST_DIR=$(BUILD)/coverage-book/logs-small TMQ_SIM_ARGS="$(BOOK_COVERAGE_ARGS)" \
+	  $(PYTHON) dv/run_tests.py --list $(BUILD)/coverage-book/small.list || status=1; \
 	  verilator_coverage --write-info $(BUILD)/coverage-book/coverage.info $(BUILD)/coverage-book/*.dat; \
 	  verilator_coverage --annotate $(BUILD)/coverage-book/annotated $(BUILD)/coverage-book/*.dat > /dev/null; \
 	  $(PYTHON) scripts/coverage.py --block book $(BUILD)/coverage-book/coverage.info $(BUILD)/coverage-book/*.dat | tee $(BUILD)/coverage-book/summary.txt || status=1; \
