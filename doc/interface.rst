@@ -2230,7 +2230,8 @@ The write response waits until the command's last operation has entered the pipe
 a query until its result is in QUERY_BOOK, QUERY_ORDERS and QUERY_SEQ. STATUS bit 1 is set
 from the cycle after the write handshake until the response is valid. A command gets SLVERR
 and does nothing when it is written during the initialization sweep, or when CLEAR or QUERY
-names an instrument of ``instruments`` or more. A write of CONTROL with bit 0 clear and
+names an instrument of ``instruments`` or more. A refused command neither lowers
+``msg_ready_o`` nor sets STATUS bit 1. A write of CONTROL with bit 0 clear and
 bit 1 set is not a command and is never refused. With both bits set, the counters are cleared
 even when the clear-all is refused.
 
@@ -2280,7 +2281,9 @@ Builder limits
 ~~~~~~~~~~~~~~
 
 * An order whose set is not written while its instrument is cleared 65,536 times can become
-  live again (`Order table`_).
+  live again (`Order table`_). Its removal then takes quantity that the level book no longer
+  holds, so it counts a level short, and LIVE and QUERY_ORDERS go wrong until a clear-all.
+* Every 64-bit value, 0 included, is a valid order reference.
 * A level or unranked quantity can wrap past 2^48 - 1 only as given in `Level book`_.
 * The builder does not recover from a feed gap on its own.
 * After a reset the output sequence numbers restart from 1, so the consumer must be reset
