@@ -2282,7 +2282,8 @@ Builder limits
 
 * An order whose set is not written while its instrument is cleared 65,536 times can become
   live again (`Order table`_). Its removal then takes quantity that the level book no longer
-  holds, so it counts a level short, and LIVE and QUERY_ORDERS go wrong until a clear-all.
+  holds, so it counts a level short, and LIVE and QUERY_ORDERS are wrong from then on until a
+  reset.
 * Every 64-bit value, 0 included, is a valid order reference.
 * A level or unranked quantity can wrap past 2^48 - 1 only as given in `Level book`_.
 * The builder does not recover from a feed gap on its own.
