@@ -257,19 +257,24 @@ coverage-engine:
 BOOK_COVER := dv/book/tb/tmq_book_cover.sv
 COVERAGE_BUILD_JOBS ?= 0
 
+# Compile the builder's coverage C++ without optimization. The build then takes about a minute
+# instead of about ten, and the short builder tests do not need the speed.
 BOOK_COVERAGE_BUILD = $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user --x-assign unique \
   --x-initial unique --timescale 1ns/1ps -Wno-fatal lint/verilator.vlt --top-module $(BOOK_TB_TOP) \
-  -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F) $(BOOK_COVER) -o V$(BOOK_TB_TOP) -j $(COVERAGE_BUILD_JOBS)
+  -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F) $(BOOK_COVER) -o V$(BOOK_TB_TOP) -j $(COVERAGE_BUILD_JOBS) \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 BOOK_COVERAGE_ARGS = +verilator+seed+{seed} +verilator+rand+reset+2 \
   +verilator+coverage+file+$(BUILD)/coverage-book/{test}_{seed}.dat
 
 # Tests marked small need a testbench built with the small sizes, so they run from a second build
 coverage-book:
 	@mkdir -p $(BUILD)/coverage-book
-	@echo "coverage: build $(BOOK_TB_TOP) with line and branch coverage"
-	$(BOOK_COVERAGE_BUILD) --Mdir $(BUILD)/coverage-book/obj
-	@echo "coverage: build $(BOOK_TB_TOP) at the small configuration"
-	$(BOOK_COVERAGE_BUILD) -DTMQ_BOOK_SMALL --Mdir $(BUILD)/coverage-book/obj-small
+	@echo "coverage: build $(BOOK_TB_TOP) with line and branch coverage, at both configurations"
+	$(BOOK_COVERAGE_BUILD) -DTMQ_BOOK_SMALL --Mdir $(BUILD)/coverage-book/obj-small \
+	  > $(BUILD)/coverage-book/build-small.log 2>&1 & small=$$!; \
+	  $(BOOK_COVERAGE_BUILD) --Mdir $(BUILD)/coverage-book/obj && status=0 || status=1; \
+	  wait $$small || { status=1; cat $(BUILD)/coverage-book/build-small.log; }; \
+	  exit $$status
 	grep -vw small dv/book/tests.list > $(BUILD)/coverage-book/default.list
 	grep -w small dv/book/tests.list > $(BUILD)/coverage-book/small.list
 	rm -f $(BUILD)/coverage-book/*.dat
