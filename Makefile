@@ -102,7 +102,10 @@ lint-book:
 	@echo "lint: $(BOOK_TB_TOP)"
 	$(VERILATOR_LINT) --top-module $(BOOK_TB_TOP) -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F)
 	$(SLANG_LINT) --top $(BOOK_TB_TOP) -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F)
-	@echo "lint: 3 builder builds clean"
+	@echo "lint: $(BOOK_TB_TOP) at the small configuration"
+	$(VERILATOR_LINT) -DTMQ_BOOK_SMALL --top-module $(BOOK_TB_TOP) -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F)
+	$(SLANG_LINT) -DTMQ_BOOK_SMALL --top $(BOOK_TB_TOP) -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F)
+	@echo "lint: 4 builder builds clean"
 
 # Run one unit testbench and add its closing line to the running sums. A bench that exits with
 # an error or prints no closing line counts one failure more.
@@ -134,7 +137,8 @@ test-engine:
 test-book:
 	@mkdir -p $(BUILD)/test
 	@echo "test: builder top-level list"
-	@TMQ_SIM="$(BOOK_SIM)" TMQ_SIM_RANDOM_ARGS="$(BOOK_SIM_RANDOM_ARGS)" TMQ_TEST_DIR=$(BUILD)/test/book \
+	@TMQ_SIM="$(BOOK_SIM)" TMQ_SIM_RANDOM_ARGS="$(BOOK_SIM_RANDOM_ARGS)" \
+	  TMQ_SIM_SMALL_ARGS="$(BOOK_SIM_SMALL_ARGS)" TMQ_TEST_DIR=$(BUILD)/test/book \
 	  $(PYTHON) dv/run_tests.py --list dv/book/tests.list 2>&1 | tee $(BUILD)/test/book.log
 
 # Sum the unit benches and both top-level lists into one closing line
@@ -253,18 +257,34 @@ coverage-engine:
 BOOK_COVER := dv/book/tb/tmq_book_cover.sv
 COVERAGE_BUILD_JOBS ?= 0
 
+# Compile the builder's coverage C++ without optimization. The build then takes about a minute
+# instead of about ten, and the short builder tests do not need the speed.
+BOOK_COVERAGE_BUILD = $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user --x-assign unique \
+  --x-initial unique --timescale 1ns/1ps -Wno-fatal lint/verilator.vlt --top-module $(BOOK_TB_TOP) \
+  -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F) $(BOOK_COVER) -o V$(BOOK_TB_TOP) -j $(COVERAGE_BUILD_JOBS) \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+BOOK_COVERAGE_ARGS = +verilator+seed+{seed} +verilator+rand+reset+2 \
+  +verilator+coverage+file+$(BUILD)/coverage-book/{test}_{seed}.dat
+
+# Tests marked small need a testbench built with the small sizes, so they run from a second build
 coverage-book:
 	@mkdir -p $(BUILD)/coverage-book
-	@echo "coverage: build $(BOOK_TB_TOP) with line and branch coverage"
-	$(VERILATOR) --binary --timing --assert --coverage-line --coverage-user --x-assign unique --x-initial unique --timescale 1ns/1ps \
-	  -Wno-fatal lint/verilator.vlt --top-module $(BOOK_TB_TOP) \
-	  -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F) $(BOOK_COVER) \
-	  --Mdir $(BUILD)/coverage-book/obj -o V$(BOOK_TB_TOP) -j $(COVERAGE_BUILD_JOBS)
+	@echo "coverage: build $(BOOK_TB_TOP) with line and branch coverage, at both configurations"
+	$(BOOK_COVERAGE_BUILD) -DTMQ_BOOK_SMALL --Mdir $(BUILD)/coverage-book/obj-small \
+	  > $(BUILD)/coverage-book/build-small.log 2>&1 & small=$$!; \
+	  $(BOOK_COVERAGE_BUILD) --Mdir $(BUILD)/coverage-book/obj && status=0 || status=1; \
+	  wait $$small || { status=1; cat $(BUILD)/coverage-book/build-small.log; }; \
+	  exit $$status
+	grep -vw small dv/book/tests.list > $(BUILD)/coverage-book/default.list
+	grep -w small dv/book/tests.list > $(BUILD)/coverage-book/small.list
 	rm -f $(BUILD)/coverage-book/*.dat
 	@status=0; \
 	  TMQ_SIM="$(BUILD)/coverage-book/obj/V$(BOOK_TB_TOP)" TMQ_SIM_RANDOM_ARGS= TMQ_TEST_DIR=$(BUILD)/coverage-book/logs \
-	  TMQ_SIM_ARGS="+verilator+seed+{seed} +verilator+rand+reset+2 +verilator+coverage+file+$(BUILD)/coverage-book/{test}_{seed}.dat" \
-	  $(PYTHON) dv/run_tests.py --list dv/book/tests.list || status=1; \
+	  TMQ_SIM_ARGS="$(BOOK_COVERAGE_ARGS)" \
+	  $(PYTHON) dv/run_tests.py --list $(BUILD)/coverage-book/default.list || status=1; \
+	  TMQ_SIM="$(BUILD)/coverage-book/obj-small/V$(BOOK_TB_TOP)" TMQ_SIM_RANDOM_ARGS= TMQ_SIM_SMALL_ARGS= \
+	  TMQ_TEST_DIR=$(BUILD)/coverage-book/logs-small TMQ_SIM_ARGS="$(BOOK_COVERAGE_ARGS)" \
+	  $(PYTHON) dv/run_tests.py --list $(BUILD)/coverage-book/small.list || status=1; \
 	  verilator_coverage --write-info $(BUILD)/coverage-book/coverage.info $(BUILD)/coverage-book/*.dat; \
 	  verilator_coverage --annotate $(BUILD)/coverage-book/annotated $(BUILD)/coverage-book/*.dat > /dev/null; \
 	  $(PYTHON) scripts/coverage.py --block book $(BUILD)/coverage-book/coverage.info $(BUILD)/coverage-book/*.dat | tee $(BUILD)/coverage-book/summary.txt || status=1; \
