@@ -293,13 +293,21 @@ coverage-book:
 # The wider proofs take longer than CI allows: FORMAL_TASKS="prove prove_wide cover" runs them
 FORMAL_TASKS ?= prove cover
 
+# Run every proof at once, each into a log of its own, and fail if any of them fails
 formal:
 	@mkdir -p $(BUILD)/formal
-	@for job in formal/*/*.sby; do \
+	@pids=""; for job in formal/*/*.sby; do \
 	  name=$$(basename $$job .sby); \
-	  echo "formal: $$name"; \
-	  (cd $$(dirname $$job) && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby $(FORMAL_TASKS)) || exit 1; \
-	done
+	  echo "formal: $$name started"; \
+	  (cd $$(dirname $$job) && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby $(FORMAL_TASKS)) \
+	    > $(BUILD)/formal/$$name.log 2>&1 & pids="$$pids $$!:$$name"; \
+	done; \
+	status=0; for entry in $$pids; do \
+	  name=$${entry#*:}; \
+	  if wait $${entry%%:*}; then echo "formal: $$name passed"; \
+	  else echo "formal: $$name FAILED, see $(BUILD)/formal/$$name.log"; tail -n 20 $(BUILD)/formal/$$name.log; status=1; fi; \
+	done; \
+	exit $$status
 
 # MUTANT_IDS picks rows of the table, for example MUTANT_IDS="31 32". The builder's rows run
 # on the builder's testbench, whose command goes in a variable of its own.
