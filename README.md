@@ -1,7 +1,13 @@
 # Tamarack-MMQG
 
-Tamarack-MMQG is a market-making quote generator for 1,024 instruments, written in
-SystemVerilog for ASAP7 at 575 MHz. It takes three-level top-of-book updates and fills,
+Tamarack-MMQG holds two blocks in SystemVerilog for ASAP7 at 575 MHz: a quote engine and the
+order-book builder that feeds it. Each block has its own top, file list, package, registers,
+tests and proofs, and each builds, lints and tests without the other. The builder's record is
+the engine's book record, so the builder can drive the engine's book port directly.
+
+## Quote engine
+
+The quote engine is a market-making quote generator for 1,024 instruments. It takes three-level top-of-book updates and fills,
 and it sends inventory-skewed, tick-legal, non-crossing two-sided quotes as new, replace and
 cancel requests. One book update is accepted every cycle, and every update passes one
 fixed-latency pipeline of seven units. When a fill, a commit or an ack calls for a new quote
@@ -36,7 +42,7 @@ runs on one clock.
                  +-------------------------------+      generation and kill to every unit
 ```
 
-## Features
+### Features
 
 - Book, fill, request and ack streams with valid and ready, and a 32-bit AXI4-Lite
   configuration port, all on one clock. The book port's ready stays high after
@@ -58,6 +64,47 @@ runs on one clock.
 - Per-instrument records committed atomically under a generation number, and a global kill
   that cancels every live quote and drains before quoting resumes.
 
+## Order-book builder
+
+The order-book builder keeps every live order of a normalized market-by-order feed and the price
+levels they form for 1,024 instruments, and publishes a three-level book record whenever the
+top three levels of an instrument change. Its record is the quote engine's book record, so it
+can drive the engine's book port directly, but it builds, lints and tests without the engine.
+Its top is `tmq_book_top`, its file list `rtl/tmq_book.f` and its package `tmq_book_pkg`. The
+large tables are one-port RAM macros, so the builder takes one message every two cycles
+(287.5 million a second) and runs every message through one fixed-latency pipeline.
+
+```
+ message (256)                                                          book record (448)
+ ----------->+---------+  op   +-------------+ level op +-------------+ result +-----------+
+             | intake  |------>| order table |--------->| level book  |------->| publisher |---->
+ ready <-----| seq,    |       | 4,096 sets  |          | 1,024 rows, |        | FIFO of 8 |
+             | credit  |<--+   | x 4 ways,   |          | 16 ranked   |        +-----------+
+             +---------+   |   | stash of 16 |          | levels/side |              |
+                  ^        |   +-------------+          +-------------+              |
+                  |        +------------------------ credit (free, retire) ---------+
+ AXI4-Lite  +---------------+
+ <--------->| configuration |  commands (clear, clear-all, query), counters, status
+            +---------------+
+```
+
+### Builder features
+
+- Add, execute, cancel, delete, replace and clear messages, with a feed sequence check that
+  drops stale messages and counts gaps, and drops of unknown kinds and zero quantities.
+- An order table of 4,096 four-way sets, hashed by an XOR fold of the reference, and a stash of
+  16 entries, with every error outcome counted (no room, duplicate, unknown reference,
+  over-reduce, mismatched instrument). A clear retires an instrument's orders at once by epoch.
+- Sixteen ranked levels per side, with the rest of the side kept as one unranked quantity and
+  bound, so the top three levels are exact whenever they can be. A side that cannot show three
+  exact levels, or an instrument that lost track of an order, publishes an empty record.
+- A record only when the published view changes, with consecutive sequence numbers per
+  instrument, and one record for a replace.
+- A record FIFO with credit, so records are never dropped, merged or reordered under
+  back-pressure.
+- AXI4-Lite registers with status, sticky errors, 21 counters, a status query per instrument,
+  and clear and clear-all commands.
+
 ## Running
 
 You need the tools listed in [tools/README.rst](tools/README.rst). From the top of the
@@ -65,22 +112,23 @@ repository:
 
 | Command | What it does |
 |---|---|
-| `make test` | The unit testbenches (reciprocal sweep, token buckets, replay bits) and the top-level test list, ending with the line `N passed, N failed`. |
-| `make lint` | Verilator `-Wall` and slang on every shipped build. |
-| `make elab` | Elaboration of the whole design by the synthesis tool's lint, which refuses latches, loops and undriven or multiply driven nets. |
+| `make test` | The unit testbenches (reciprocal sweep, token buckets, replay bits, level book, builder into engine) and the top-level lists of both blocks, ending with the line `N passed, N failed`. `make test-engine` and `make test-book` run one block's list. |
+| `make lint` | Verilator `-Wall` and slang on every shipped build of both blocks (`make lint-engine`, `make lint-book`). |
+| `make elab` | Elaboration of each block by the synthesis tool's lint, which refuses latches, loops and undriven or multiply driven nets (`make elab-engine`, `make elab-book`). |
 | `make formal` | The SymbiYosys proofs in `formal/`. |
-| `make coverage` | Line and branch coverage of the RTL and the test plan's cover points, from the top-level test list. |
+| `make coverage` | Line and branch coverage of each block's RTL and its test plan's cover points, from its top-level list, judged for each block apart. |
 | `make mutants` | Each row of `dv/mutants/table.csv` planted in a copy of the RTL and run against its test. |
-| `make synth` | Synthesis of the full-size design at the slow corner and 575 MHz, with reports in `build/synth`. |
+| `make synth` | Synthesis of the full-size engine at the slow corner and 575 MHz, with reports in `build/synth`. |
+| `make synth-book` | The same for the full-size builder, with reports in `build/synth-book`. |
 | `make pnr` | Synthesis, layout, report check and equivalence check of each unit, described in [syn/README.rst](syn/README.rst). |
 | `make gl` | The `smoke` test on the netlist of `make synth`, started from unknown values. |
 | `make clean` | Removes `build`. |
 
-CI runs `.ci/run`, which calls `make lint test elab formal coverage mutants`. Every output goes
-into `build`, which is not kept under version control. `make synth`, `make pnr` and `make gl`
-run outside CI.
+CI runs `.ci/run`, which calls `make lint test elab formal coverage mutants` over both blocks.
+Every output goes into `build`, which is not kept under version control. `make synth`,
+`make synth-book`, `make pnr` and `make gl` run outside CI.
 
-The design is laid out unit by unit, because the full engine is far past the size that one
+The engine is laid out unit by unit, because the full engine is far past the size that one
 layout run handles. The decision and configuration units are laid out at 64 instruments through
 the configuration struct, and the other five at full size.
 
@@ -88,13 +136,16 @@ the configuration struct, and the other five at full size.
 
 | Document | Contents |
 |---|---|
-| `doc/interface.rst` | Ports, registers and the behaviour seen at them. |
-| `doc/design.rst` | Units, pipeline stages, storage and the synthesis result. |
-| `doc/design_review.rst` | Failing cases found in the plan and the test that covers each. |
+| `doc/interface.rst` | Ports, registers and the behavior seen at them, a chapter for each block. |
+| `doc/design.rst` | Units, pipeline stages, storage, proofs and the synthesis result, a chapter for each block. |
+| `doc/design_review.rst` | Failing cases found in the plans and the test that covers each. |
 | `syn/README.rst` | Layout method, constraints, pass criteria and results per unit. |
-| `include/tmq_regs.h` | Register offsets and fields for software. |
+| `include/tmq_regs.h` | Register offsets and fields of the engine for software. |
+| `include/tmq_book_regs.h` | Register offsets and fields of the builder for software. |
 
 ## Measured results
+
+### Quote engine
 
 The figures below are those of release 1.0. Each names the make target that measured it.
 
@@ -118,6 +169,25 @@ The figures below are those of release 1.0. Each names the make target that meas
 | Layout per unit, both corners | routed, no DRC violation, no negative slack, equivalent | met by six of the seven units (decision and configuration at 64 instruments, inventory with trimmed register-file rails), each proved equivalent to its RTL; the ingress unit is a miss (known issues) | `make pnr-unit UNIT=...` |
 | Synthesized netlist started from unknown values | one top-level test passes, control outputs known out of reset | `smoke` passes, every valid and ready output known at each of the 2,637 edges out of reset | `make gl` |
 
+### Order-book builder
+
+The builder has not been released yet. Each figure names the make target that measured it.
+
+| Target | Specification | Measured | Make target |
+|---|---|---|---|
+| Latency from the message handshake to the record's first beat, port ready and FIFO empty | 16 cycles, 18 for a replace | 11 cycles for every kind, 13 for a replace (`book_latency`, `book_latency_all`) | `make test` |
+| Sustained rate, uniform over 1,024 instruments | one message every two cycles, a replace every four | one slot every 2.000 cycles over 6,000 messages with 16% replaces (`book_rate_uniform`) | `make test` |
+| Sustained rate, half the traffic on one instrument | as above | one slot every 2.000 cycles (`book_rate_hot`) | `make test` |
+| Sustained rate, back-to-back operations on one set | as above | one slot every 2.000 cycles (`book_rate_same_set`) | `make test` |
+| Table fill at the first drop, sequential references | every slot (16,400) | 16,400 (`book_fill_sequential`) | `make test` |
+| Table fill at the first drop, random references | measured and reported | 4,109, 4,054 and 4,012 of 16,400, about 25% (`book_fill_random`, seeds 1 to 3) | `make test` |
+| Records against the reference model | exact for every message sequence | every record bit for bit in 83 top-level runs at the default and a small configuration, 30 level book unit scenarios and the run into the engine (`tmq_book_levels_tb`, `tmq_book_chain_tb`) | `make test` |
+| Clock at the slow corner | 575 MHz (1,739 ps) | worst path before repair +46.6 ps of slack, 878 ps by the layout estimate | `make synth-book` |
+| Cells and area | | 229,114 cells (33,860 registers), 261,048 um2 with 76 RAM macros | `make synth-book` |
+| Line and branch coverage of the RTL | 90% | lines 808 of 815 (99.1%), branches 293 of 297 (98.7%), with no exclusion; the 9 cover points of the test plan each hit | `make coverage` |
+| Mutants caught | 30 of 30, at most two waived | 30 rows over the five units, 15 control and 15 data: 27 killed, 3 proved equivalent, none waived (`dv/mutants/table.csv`) | `make mutants` |
+| Formal proofs | live once, sorted levels, forwarding, no FIFO overflow | all four at 2 instruments, 2 sets of 2 ways, a stash of 2 and 4 levels by k-induction (order table depth 8, level book depth 4, credit depth 12), with covers of both FIFO cases of the review | `make formal` |
+
 ## Known issues
 
 | Issue | Reason |
@@ -134,3 +204,5 @@ The figures below are those of release 1.0. Each names the make target that meas
 | ERROR instrument cannot be raised at the full size. | Commands decode the instrument from 10 bits, which cannot name an instrument of 1,024 or more. |
 | The proofs hold at reduced sizes only (4-bit prices for the constraint unit, 2 and 4 instruments for the decision unit). | k-induction at larger sizes was not run within the time of a CI run. `FORMAL_TASKS="prove prove_wide cover"` adds the 4-instrument proof, which takes about 5 minutes. |
 | A bounded check of depth 14 did not find the fault of a scanner step that ignores whether its side is in flight. | The side state filters the scanner's candidates, so the fault shows only in the full proof, which does not close with it. |
+| The builder has not been laid out, its routed netlist has not been proved equal to its RTL, and its synthesized netlist has not been run at gate level. | These are the steps of the builder's first release, which follow its RTL and tests. |
+| The builder's level short (LEVEL_SHORT, ERROR bit 8) is reached at the ports only past the epoch limit, so the top-level tests reach it once, in `book_small_epoch_wrap`, and the level book unit testbench covers the rest. | The order table governs every decrease, so a short needs an order that came back after 65,536 clears of its instrument. |
