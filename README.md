@@ -205,4 +205,4 @@ The builder has not been released yet. Each figure names the make target that me
 | The proofs hold at reduced sizes only (4-bit prices for the constraint unit, 2 and 4 instruments for the decision unit). | k-induction at larger sizes was not run within the time of a CI run. `FORMAL_TASKS="prove prove_wide cover"` adds the 4-instrument proof, which takes about 5 minutes. |
 | A bounded check of depth 14 did not find the fault of a scanner step that ignores whether its side is in flight. | The side state filters the scanner's candidates, so the fault shows only in the full proof, which does not close with it. |
 | The builder has not been laid out, its routed netlist has not been proved equal to its RTL, and its synthesized netlist has not been run at gate level. | These are the steps of the builder's first release, which follow its RTL and tests. |
-| The builder's level short (LEVEL_SHORT, ERROR bit 8) is reached at the ports only past the epoch limit, so the top-level tests reach it once, in `book_small_epoch_wrap`, and the level book unit testbench covers the rest. | The order table governs every decrease, so a short needs an order that came back after 65,536 clears of its instrument. |
+| The builder's level short (LEVEL_SHORT, ERROR bit 8) is reached at the ports only past the epoch limit, so no top-level test reaches it. The level book unit testbench (`tmq_book_levels_tb`) drives both of its cases directly. | The order table governs every decrease, so a short needs an order that came back after 65,536 clears of its instrument, which `book_small_epoch_wrap` avoids by writing the order's set. |
