@@ -22,6 +22,12 @@ GL_RUN = $(SIM) --cache $(BUILD)/gl/sim-cache --timescale 1ns/1ps -nospecify -D 
   $(RTL_PACKAGES) $(GL_NETLIST) $(addprefix -v ,$(CELL_MODELS)) -f $(MACROS_F) -f $(TB_F) $(GL_CHECK) \
   --seed 1 +TEST=$(GL_TEST) +SEED=1
 
+# The same for the builder, with the builder's packages and its own cache
+BOOK_RTL_PACKAGES = $(filter %_pkg.sv,$(shell grep -v '^//' $(BOOK_RTL_F)))
+BOOK_GL_RUN = $(SIM) --cache $(BUILD)/gl-book/sim-cache --timescale 1ns/1ps -nospecify -D TMQ_GATE_LEVEL \
+  --top $(BOOK_TB_TOP) $(BOOK_RTL_PACKAGES) $(BOOK_GL_NETLIST) $(addprefix -v ,$(CELL_MODELS)) -f $(MACROS_F) \
+  -f $(BOOK_TB_F) $(BOOK_GL_CHECK) --seed 1 +TEST=$(BOOK_GL_TEST) +SEED=1
+
 # Synthesis
 GATESYN := gatesyn
 THREADS ?= $(shell nproc)
