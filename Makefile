@@ -68,7 +68,8 @@ PNR_UNITS ?= tmq_recip tmq_fairvalue tmq_constraint tmq_inventory tmq_ingress tm
 -include $(if $(UNIT),syn/$(UNIT).mk)
 
 .PHONY: all lint lint-engine lint-book unit test test-engine test-book elab elab-engine elab-book \
-  synth synth-book coverage coverage-engine coverage-book formal mutants pnr pnr-unit gl clean
+  synth synth-book coverage coverage-engine coverage-book formal mutants pnr pnr-unit gl gl-engine \
+  gl-book clean
 
 all: lint test elab
 
@@ -213,19 +214,38 @@ pnr-unit:
 	@date +%s > $(PNR_DIR)/end.txt
 	@echo "pnr: $(UNIT) done"
 
-# One top-level test on the netlist of make synth, which also checks that the control outputs
-# are known at every edge out of reset
+# One top-level test of each block on its netlist of make synth or make synth-book, which also
+# checks that the control outputs are known at every edge out of reset
 GL_NETLIST ?= $(BUILD)/synth/$(TOP).v
 GL_TEST ?= smoke
 GL_CHECK := dv/gl/tmq_gl_check.sv
+BOOK_GL_NETLIST ?= $(BUILD)/synth-book/$(BOOK_TOP).v
+BOOK_GL_TEST ?= book_smoke
+BOOK_GL_CHECK := dv/gl/tmq_book_gl_check.sv
 
+# Run the builder's even when the engine's fails
 gl:
+	@status=0; \
+	  $(MAKE) --no-print-directory gl-engine || status=1; \
+	  $(MAKE) --no-print-directory gl-book || status=1; \
+	  exit $$status
+
+gl-engine:
 	@test -f $(GL_NETLIST) || { echo "gl: no netlist $(GL_NETLIST), run make synth first"; exit 1; }
 	@mkdir -p $(BUILD)/gl
 	@echo "gl: $(GL_TEST) on $(GL_NETLIST) from unknown values"
 	$(GL_RUN) 2>&1 | tee $(BUILD)/gl/$(GL_TEST).log
 	@grep -q "^TEST $(GL_TEST) PASSED" $(BUILD)/gl/$(GL_TEST).log || { echo "gl: $(GL_TEST) did not pass"; exit 1; }
 	@echo "gl: $(GL_TEST) passed with every control output known out of reset"
+
+gl-book:
+	@test -f $(BOOK_GL_NETLIST) || { echo "gl: no netlist $(BOOK_GL_NETLIST), run make synth-book first"; exit 1; }
+	@mkdir -p $(BUILD)/gl-book
+	@echo "gl: $(BOOK_GL_TEST) on $(BOOK_GL_NETLIST) from unknown values"
+	$(BOOK_GL_RUN) 2>&1 | tee $(BUILD)/gl-book/$(BOOK_GL_TEST).log
+	@grep -q "^TEST $(BOOK_GL_TEST) PASSED" $(BUILD)/gl-book/$(BOOK_GL_TEST).log || \
+	  { echo "gl: $(BOOK_GL_TEST) did not pass"; exit 1; }
+	@echo "gl: $(BOOK_GL_TEST) passed with every control output known out of reset"
 
 # Judge each block on its own, and run the builder's even when the engine's falls short
 coverage:

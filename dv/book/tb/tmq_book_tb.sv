@@ -85,12 +85,16 @@ module tmq_book_tb;
   logic  [31:0] rdata;
   logic  [ 1:0] rresp;
 
-  // Design under test
+  // Design under test. The netlist has no parameters and is synthesized at the default sizes.
+`ifdef TMQ_GATE_LEVEL
+  tmq_book_top u_dut (
+`else
   tmq_book_top #(
       .CFG   (CFG),
       .msg_t (msg_t),
       .book_t(book_t)
   ) u_dut (
+`endif
       .clk          (clk),
       .rst_ni       (rst_ni),
       .msg_valid_i  (msg_valid),
