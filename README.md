@@ -121,7 +121,7 @@ repository:
 | `make synth` | Synthesis of the full-size engine at the slow corner and 575 MHz, with reports in `build/synth`. |
 | `make synth-book` | The same for the full-size builder, with reports in `build/synth-book`. |
 | `make pnr` | Synthesis, layout, report check and equivalence check of each unit, described in [syn/README.rst](syn/README.rst). |
-| `make gl` | The `smoke` test on the netlist of `make synth`, started from unknown values. |
+| `make gl` | The `smoke` test on the netlist of `make synth` and `book_smoke` on that of `make synth-book`, each started from unknown values (`make gl-engine`, `make gl-book`). |
 | `make clean` | Removes `build`. |
 
 CI runs `.ci/run`, which calls `make lint test elab formal coverage mutants` over both blocks.
@@ -187,6 +187,7 @@ The builder has not been released yet. Each figure names the make target that me
 | Line and branch coverage of the RTL | 90% | lines 808 of 815 (99.1%), branches 293 of 297 (98.7%), with no exclusion; the 9 cover points of the test plan each hit | `make coverage` |
 | Mutants caught | 30 of 30, at most two waived | 30 rows over the five units, 15 control and 15 data: 27 killed, 3 proved equivalent, none waived (`dv/mutants/table.csv`) | `make mutants` |
 | Formal proofs | live once, sorted levels, forwarding, no FIFO overflow | all four at 2 instruments, 2 sets of 2 ways, a stash of 2 and 4 levels by k-induction (order table depth 8, level book depth 4, credit depth 12), with covers of both FIFO cases of the review | `make formal` |
+| Synthesized netlist started from unknown values | one top-level test passes, control outputs known out of reset | `book_smoke` passes, every valid and ready output known at each of the 4,483 edges out of reset | `make gl` |
 
 ## Known issues
 
@@ -204,5 +205,5 @@ The builder has not been released yet. Each figure names the make target that me
 | ERROR instrument cannot be raised at the full size. | Commands decode the instrument from 10 bits, which cannot name an instrument of 1,024 or more. |
 | The proofs hold at reduced sizes only (4-bit prices for the constraint unit, 2 and 4 instruments for the decision unit). | k-induction at larger sizes was not run within the time of a CI run. `FORMAL_TASKS="prove prove_wide cover"` adds the 4-instrument proof, which takes about 5 minutes. |
 | A bounded check of depth 14 did not find the fault of a scanner step that ignores whether its side is in flight. | The side state filters the scanner's candidates, so the fault shows only in the full proof, which does not close with it. |
-| The builder has not been laid out, its routed netlist has not been proved equal to its RTL, and its synthesized netlist has not been run at gate level. | These are the steps of the builder's first release, which follow its RTL and tests. |
+| The builder has not been laid out, and its routed netlist has not been proved equal to its RTL. | These are the steps of the builder's first release, which follow its RTL and tests. |
 | The builder's level short (LEVEL_SHORT, ERROR bit 8) is reached at the ports only past the epoch limit, so no top-level test reaches it. The level book unit testbench (`tmq_book_levels_tb`) drives both of its cases directly. | The order table governs every decrease, so a short needs an order that came back after 65,536 clears of its instrument, which `book_small_epoch_wrap` avoids by writing the order's set. |
