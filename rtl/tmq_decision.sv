@@ -153,6 +153,7 @@ module tmq_decision
   logic                                                 output_empty;
   events_t                                              resolve_events;
   logic                                                 ack_handshake;
+  logic                                                 ack_slot_ok;
 
   // Raise ack ready after the sweep, whatever the request port does
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -193,6 +194,10 @@ module tmq_decision
     end
   end
 
+  // The ack's slot names a side of this build, and the very side that the ack names
+  assign ack_slot_ok = 32'(ack_i.slot) < SIDES
+      && ack_i.slot == SLOT_W'({ack_i.instrument, ack_i.side});
+
   // Carry acks to their resolution, and kill withdrawals to the next one
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,18 +207,7 @@ module tmq_decision
     end else begin
       ack_first_q <= '{
           valid: ack_handshake,
-          index_ok:
-          32'(
-          ack_i.slot
-          ) <
-          SIDES
-          &&
-          ack_i.slot
-          ==
-          SLOT_W
-          '(
-          {ack_i.instrument, ack_i.side}
-          ),
+          index_ok: ack_slot_ok,
           index: SIDE_INDEX_W'(ack_i.slot),
           status: ack_i.status
       };
