@@ -34,12 +34,6 @@ coverage_off -file "*rtl/tmq_config.sv" -lines 461-463
 // The four derivation states fill the two-bit state register, so the default arm is never taken
 coverage_off -file "*rtl/tmq_config_derive.sv" -lines 308-310
 
-// The simulator places the counters of an if-else chain whose arms return after the return,
-// so they read zero although every arm runs. The request kinds in the cover points show each
-// action, and the model checks every raw price.
-coverage_off -file "*rtl/tmq_decision_resolve.sv" -lines 224-229
-coverage_off -file "*rtl/tmq_inventory.sv" -lines 226-231
-
 // The idle tick comes once every 2^46 cycles at the full time width. The unit testbench of
 // the token buckets runs a 16-bit time, whose long idle periods take this path.
 coverage_off -file "*rtl/tmq_decision_tokens.sv" -lines 277-279

@@ -221,14 +221,17 @@ module tmq_decision_resolve
   // Compare a desired quote with its reference
   function automatic action_e act(input logic enable, input logic reference_live,
                                   input logic refresh, input logic moved);
+    action_e action;
     if (!enable) begin
-      return reference_live ? ACT_CANCEL : ACT_NOTHING;
+      action = reference_live ? ACT_CANCEL : ACT_NOTHING;
     end else if (!reference_live) begin
-      return ACT_NEW;
+      action = ACT_NEW;
     end else if (refresh || moved) begin
-      return ACT_REPLACE;
+      action = ACT_REPLACE;
+    end else begin
+      action = ACT_NOTHING;
     end
-    return ACT_NOTHING;
+    return action;
   endfunction
 
   // Decide one side with the tokens and beats left to it

@@ -222,14 +222,16 @@ module tmq_inventory
   function automatic logic [RAW_W-1:0] raw_clamp(input logic signed [SUM_W-1:0] value);
     /* verilator lint_on UNUSEDSIGNAL */
     logic signed [SUM_W-FRAC_W-1:0] whole;
+    logic        [       RAW_W-1:0] raw;
     whole = value[SUM_W-1:FRAC_W];
     if (whole < 0) begin
-      return '0;
+      raw = '0;
     end else if (whole > $signed((SUM_W - FRAC_W)'(RAW_MAX))) begin
-      return RAW_MAX;
+      raw = RAW_MAX;
     end else begin
-      return RAW_W'(whole);
+      raw = RAW_W'(whole);
     end
+    return raw;
   endfunction
 
   logic                      valid_s2;
