@@ -50,6 +50,7 @@ module tmq_decision_replay
   logic [  INSTRUMENTS-1:0] set_now;
   logic [  INSTRUMENTS-1:0] clean;
   logic [  INSTRUMENTS-1:0] bits_next;
+  logic [  INSTRUMENTS-1:0] offered;
   logic [  INSTRUMENTS-1:0] blocked;
   logic [  INSTRUMENTS-1:0] candidate;
   logic                     tick;
@@ -141,10 +142,7 @@ module tmq_decision_replay
 
   // Hide the instrument on offer and the one ingress still holds
   always_comb begin
-    blocked = '0;
-    if (offer_valid_q) begin
-      blocked[offer_q] = 1'b1;
-    end
+    blocked = offered;
     if (taken_valid_q) begin
       blocked[taken_q] = 1'b1;
     end
@@ -234,6 +232,35 @@ module tmq_decision_replay
         taken_valid_q <= 1'b0;
       end
     end
+  end
+
+  // Copies of the offer register, loaded alike, one per chunk of the replay bits, which decodes
+  // the instrument on offer within its chunk. No copy drives more than one chunk.
+  for (genvar bank = 0; bank < CHUNKS; bank++) begin : g_offer_bank
+    (* keep *) logic [AW-1:0] copy_q;
+    logic [CHUNK_W-1:0] mask;
+
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_q <= '0;
+      end else if (init_active_i) begin
+        copy_q <= '0;
+      end else if (load && found) begin
+        copy_q <= picked;
+      end
+    end
+
+    always_comb begin
+      mask = '0;
+      if (offer_valid_q && 32'(copy_q) / CHUNK_W == bank) begin
+        mask[OFFSET_W'(copy_q)] = 1'b1;
+      end
+    end
+
+    assign offered[bank*CHUNK_W+:CHUNK_W] = mask;
+
+    assert property (@(posedge clk) disable iff (!rst_ni) copy_q == offer_q)
+    else $error("tmq_decision_replay: copy of the offer register differs from it");
   end
 
   assign pick_valid_o      = offer_valid_q;
