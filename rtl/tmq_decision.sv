@@ -4,9 +4,11 @@ module tmq_decision
   import tmq_pkg::*;
   import tmq_decision_pkg::*;
 #(
-    parameter cfg_t CFG   = CFG_DEFAULT,
-    parameter type  req_t = tmq_pkg::req_t,
-    parameter type  ack_t = tmq_pkg::ack_t
+    parameter cfg_t CFG = CFG_DEFAULT,
+    parameter type req_t = tmq_pkg::req_t,
+    parameter type ack_t = tmq_pkg::ack_t,
+    // Copies of the replay pick, one per group of the ingress's book store
+    localparam int unsigned PICK_COPIES = book_groups(CFG.instruments)
 ) (
     input logic              clk,
     // verilator lint_off SYNCASYNCNET
@@ -22,11 +24,12 @@ module tmq_decision
     output logic       [INSTR_W:0] slice_addr_o,
     input  dec_slice_t             slice_i,
 
-    input  entry_evt_t                 entry_i,
-    input  replay_drop_t               replay_drop_i,
-    output logic                       replay_pick_valid_o,
-    input  logic                       replay_pick_ready_i,
-    output logic         [INSTR_W-1:0] replay_pick_instrument_o,
+    input  entry_evt_t                                  entry_i,
+    input  replay_drop_t                                replay_drop_i,
+    output logic                                        replay_pick_valid_o,
+    input  logic                                        replay_pick_ready_i,
+    // One copy of the pick per group of the ingress's book store
+    output logic         [PICK_COPIES-1:0][INSTR_W-1:0] replay_pick_instrument_o,
 
     input  fill_evt_t                       fill_evt_i,
     input  pull_evt_t                       pull_evt_i,
@@ -426,7 +429,8 @@ module tmq_decision
   };
 
   tmq_decision_replay #(
-      .CFG(CFG)
+      .CFG        (CFG),
+      .PICK_COPIES(PICK_COPIES)
   ) u_replay (
       .clk              (clk),
       .rst_ni           (rst_ni),

@@ -4,6 +4,8 @@ module tmq_decision_replay
   import tmq_pkg::*;
 #(
     parameter cfg_t CFG = CFG_DEFAULT,
+    // Copies of the pick on its port, one per group of the ingress's book store
+    parameter int unsigned PICK_COPIES = 1,
     localparam int unsigned INSTRUMENTS = CFG.instruments,
     localparam int unsigned AW = $clog2(CFG.instruments),
     localparam int unsigned CHUNK_W = (INSTRUMENTS < 64) ? INSTRUMENTS : 64,
@@ -24,9 +26,9 @@ module tmq_decision_replay
     input replay_drop_t                   replay_drop_i,
     input entry_evt_t   [            3:0] set_i,
 
-    output logic               pick_valid_o,
-    input  logic               pick_ready_i,
-    output logic [INSTR_W-1:0] pick_instrument_o,
+    output logic                                pick_valid_o,
+    input  logic                                pick_ready_i,
+    output logic [PICK_COPIES-1:0][INSTR_W-1:0] pick_instrument_o,
 
     output logic [INSTRUMENTS-1:0] starved_o
 );
@@ -234,8 +236,10 @@ module tmq_decision_replay
     end
   end
 
-  // Copies of the offer register, loaded alike, one per chunk of the replay bits, which decodes
-  // the instrument on offer within its chunk. No copy drives more than one chunk.
+  // Copies of the offer register, loaded alike: one per chunk of the replay bits, which decodes
+  // the instrument on offer within its chunk, and one more per group of the ingress's book
+  // store beside the offer register itself, for the store's read address. No copy drives more
+  // than one chunk or one row of macros.
   for (genvar bank = 0; bank < CHUNKS; bank++) begin : g_offer_bank
     (* keep *) logic [AW-1:0] copy_q;
     logic [CHUNK_W-1:0] mask;
@@ -263,12 +267,32 @@ module tmq_decision_replay
     else $error("tmq_decision_replay: copy of the offer register differs from it");
   end
 
-  assign pick_valid_o      = offer_valid_q;
-  assign pick_instrument_o = INSTR_W'(offer_q);
-  assign starved_o         = starved_q & ~entry_hit;
+  assign pick_instrument_o[0] = INSTR_W'(offer_q);
+
+  for (genvar group = 1; group < PICK_COPIES; group++) begin : g_offer_group
+    (* keep *) logic [AW-1:0] copy_q;
+
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_q <= '0;
+      end else if (init_active_i) begin
+        copy_q <= '0;
+      end else if (load && found) begin
+        copy_q <= picked;
+      end
+    end
+
+    assign pick_instrument_o[group] = INSTR_W'(copy_q);
+
+    assert property (@(posedge clk) disable iff (!rst_ni) copy_q == offer_q)
+    else $error("tmq_decision_replay: copy of the offer register differs from it");
+  end
+
+  assign pick_valid_o  = offer_valid_q;
+  assign starved_o     = starved_q & ~entry_hit;
 
   // Pick handshake
-  assign offer_waiting     = offer_valid_q && !pick_ready_i;
+  assign offer_waiting = offer_valid_q && !pick_ready_i;
 
   assert property (@(posedge clk) disable iff (!rst_ni) offer_waiting |=> offer_valid_q)
   else $error("tmq_decision_replay: pick withdrawn before ingress took it");

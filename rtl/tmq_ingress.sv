@@ -4,7 +4,9 @@ module tmq_ingress
   import tmq_pkg::*;
 #(
     parameter cfg_t CFG = CFG_DEFAULT,
-    parameter type book_t = tmq_pkg::book_t
+    parameter type book_t = tmq_pkg::book_t,
+    // Copies of the replay pick, one per group of the book store
+    localparam int unsigned PICK_COPIES = book_groups(CFG.instruments)
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -19,9 +21,10 @@ module tmq_ingress
     input logic [CFG.instruments-1:0] bank_select_i,
     input logic [          GEN_W-1:0] generation_i,
 
-    input  logic               replay_pick_valid_i,
-    output logic               replay_pick_ready_o,
-    input  logic [INSTR_W-1:0] replay_pick_instrument_i,
+    input  logic                                replay_pick_valid_i,
+    output logic                                replay_pick_ready_o,
+    // One copy of the pick per group of the book store
+    input  logic [PICK_COPIES-1:0][INSTR_W-1:0] replay_pick_instrument_i,
 
     output logic              init_active_o,
     output logic [INIT_W-1:0] init_index_o,
@@ -145,7 +148,8 @@ module tmq_ingress
       .init_index_i      (init_index),
       .pick_valid_i      (replay_pick_valid_i),
       .pick_ready_o      (replay_pick_ready_o),
-      .pick_instrument_i (replay_pick_instrument_i),
+      .pick_instrument_i (replay_pick_instrument_i[0]),
+      .pick_copies_i     (replay_pick_instrument_i),
       .store_write_i     (write),
       .store_instrument_i(instrument_s2),
       .store_seq_num_i   (sequence_s2),

@@ -50,6 +50,17 @@ package tmq_pkg;
   // Initialization sweep covers the deepest RAM (two banks of records)
   localparam int unsigned INIT_W = INSTR_W + 1;
 
+  // The ingress's book store is built in groups of one row of register-file macros, and the
+  // replay scanner sends its pick in one copy per group
+  localparam int unsigned BOOK_GROUP_DEPTH = 128;
+
+  // The group count runs at elaboration only, so it never shows as covered.
+  // verilator coverage_off
+  function automatic int unsigned book_groups(int unsigned instruments);
+    return (instruments + BOOK_GROUP_DEPTH - 1) / BOOK_GROUP_DEPTH;
+  endfunction
+  // verilator coverage_on
+
   typedef enum logic {
     SIDE_BID = 1'b0,
     SIDE_ASK = 1'b1

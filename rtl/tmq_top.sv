@@ -49,6 +49,10 @@ module tmq_top
     output logic [ 1:0] s_axi_rresp
 );
 
+  // Copies of the replay pick, one per group of the ingress's book store
+  localparam int unsigned PICK_COPIES = book_groups(CFG.instruments);
+  typedef logic [PICK_COPIES-1:0][INSTR_W-1:0] pick_copies_t;
+
   logic                               rst_sync_n;
 
   logic                               book_ready;
@@ -73,7 +77,7 @@ module tmq_top
 
   logic                               replay_pick_valid;
   logic                               replay_pick_ready;
-  logic         [        INSTR_W-1:0] replay_pick_instrument;
+  pick_copies_t                       replay_pick_instrument;
   entry_evt_t                         entry;
   replay_drop_t                       replay_drop;
 
