@@ -262,6 +262,16 @@ with verdict accepted or gap (1,024 x 417 bits, 1R1W). The stage 3 write of the 
 writes it too, at the end of *u* + 3, from the stage 2 registers. The initialization sweep clears
 it, so an instrument without a book update since reset has its seen bit clear.
 
+The store is built in eight groups of 128 entries, each one row of seven ``fakeregfile_128x64``
+(``book_groups()`` and ``BOOK_GROUP_DEPTH`` in ``tmq_pkg``). Each group selects between the sweep
+and the stage 3 write by its own copy of the initialization flag (``sweep_q``, reset to 1 and
+cleared with the flag at the end of the sweep), and reads at its own copy of the replay pick,
+which the decision unit sends as one copy per group (``replay_pick_instrument_i[group]``). So no
+select or address net reaches more than one row of macros. The read data of the group that was
+read is picked after the macros by the group of the read, registered with it, as the RAM wrapper
+does for its rows. The contents and the cycles of the store are those of a single 1,024-entry
+RAM.
+
 The decision unit offers one instrument at a time on the pick handshake
 (``replay_pick_valid_i``, ``replay_pick_ready_o``). The ingress is ready when the sweep is over
 and the prefetch register is empty and not being loaded. A replay then runs as follows.
@@ -367,7 +377,7 @@ read the behavioral models in ``rtl/macros/``.
      - 1,024 x 417
      - 1R1W
      - 1
-     - ``fakeregfile_128x64``, 8 x 7
+     - ``fakeregfile_128x64``, 8 groups of 1 x 7
      - 56
    * - Quote data (two entries per side, three copies)
      - 1,024 x 64
@@ -936,9 +946,10 @@ The whole unit has 260,707 cells (33,914 registers) and 65,043 um2, of which 28,
 gives a period of 1,220 ps, with the latest path in the stage 20 move compare (``threshold_q`` to
 ``s20_q``). Before repair the worst slack is -141 ps and the total -1.37 ns, all of it on the
 ack path's and the scanner's reads of the side state, where one gate drives 41 to 44 pins of the
-2,048-to-1 read decode. Like the RAM write address in stage 22 and the offer register of the
-replay scanner in the full design (see `Synthesis`_), these are nets of high fan-out that the
-layout estimate meets.
+2,048-to-1 read decode. Like the RAM write address in stage 22, these are nets of high fan-out
+that the layout estimate meets. The scanner's read of the side state is also the worst path of
+the full design before repair (see `Synthesis`_). The figures of this run are those of release
+1.0, before the offer register of the replay scanner had its copies.
 
 Stage 20 computes the move test (size differs, or price differs by at least the threshold) as
 two three-operand differences, desired minus reference minus threshold and the reverse, so each
@@ -1045,6 +1056,13 @@ pointer moves to the start of the next chunk with a set bit (the current chunk l
 16-bit vector of non-empty chunks. The instrument on offer and the one that the ingress still holds
 are masked out, so one instrument is never in the replay path twice. An offer stays on the pick
 port until the ingress takes it.
+
+The offer register has copies, loaded in the same cycles with the same value and kept apart in
+synthesis (``keep``): one per chunk (``g_offer_bank``), from which that chunk decodes its part of
+the mask of the instrument on offer, and one per group of the ingress's book store beyond the
+first (``g_offer_group``), which drive the pick port's copies. The offer register itself drives
+the first copy. So no copy drives more than one chunk of the mask or one row of book store
+macros.
 
 Starvation is counted in epochs of ``CFG.replay_epoch`` (256) cycles, from an 8-bit counter that
 starts at the end of the initialization sweep and ticks when it is zero. At a tick every bit that
@@ -1465,24 +1483,29 @@ figures below come from that run and are estimates of synthesis. Layout runs uni
    * - Figure
      - Value
    * - Cells (registers)
-     - 395,368 (55,996)
+     - 393,279 (56,242)
    * - Area, macros included
-     - 240,158 um2, most of it the 40 ``fakeram7_2048x39`` and 184 ``fakeregfile_128x64``
+     - 239,849 um2, most of it the 40 ``fakeram7_2048x39`` and 184 ``fakeregfile_128x64``
        macros
    * - Period by the layout estimate of synthesis (wires, clock tree, port buffers)
-     - 1,149 ps against 1,739 ps
+     - 1,189 ps against 1,739 ps
    * - Worst slack before repair (ideal clock, fan-out wires)
-     - -971 ps, total -435.4 ns
+     - -140 ps, total -1.00 ns
    * - Latest path by the estimate
      - ``threshold_q`` to ``s20_q`` in the decision unit (the stage 20 move compare)
 
 The figures before repair are pessimistic on nets with a large fan-out, because no buffer has
-been placed on them yet. The worst path into each unit before repair is listed below. Both
-negative figures start at one register that drives many pins. The ingress's initialization flag
-selects the write address of the 64 book store macros, and the replay scanner's offer register in
-the decision unit drives the one-hot mask of the 1,024 replay bits, the book store address and
-the prefetch compare in the ingress. The layout estimate, which sizes such nets as repair will,
-meets the clock with the latest path elsewhere.
+been placed on them yet. The worst path into each unit before repair is listed below. In release
+1.0 two such nets missed by far: the ingress's initialization flag selected the write address of
+all 56 book store macros (-971 ps), and the replay scanner's offer register drove the one-hot mask
+of the 1,024 replay bits and the book store's read address (-866 ps). Both registers now have
+copies per group of book store macros and per chunk of replay bits (see `Book store and
+replays`_ and `Replay bits and the replay scanner`_), and neither shows among the worst paths.
+Two paths still miss before repair, both on the read address of a wide read from flops, where
+one gate of synthesis drives 27 to 41 pins: the scanner's picked side index into the side
+state read of the decision unit (-140 ps), and the ingress's stage 1 instrument into the read of
+the fair-value slice store in the configuration unit (-91 ps). The layout estimate, which sizes
+such nets as repair will, meets the clock with the latest path elsewhere.
 
 .. list-table::
    :header-rows: 1
@@ -1492,23 +1515,23 @@ meets the clock with the latest path elsewhere.
      - Worst end point
      - Slack before repair
    * - ingress
-     - book store write address, from the initialization flag
-     - -971 ps
+     - ``upd_s1``, from the stage 0 register
+     - +571 ps
    * - reciprocal
      - ``correction_s6``
-     - +484 ps
+     - +504 ps
    * - fair value
-     - ``clamp_s8``
-     - +499 ps
+     - ``product_low_s8``
+     - +419 ps
    * - inventory
      - position RAM A write data
-     - +91 ps
+     - +155 ps
    * - constraint
-     - ``s17_q``
-     - +438 ps
+     - ``s14_q``
+     - +490 ps
    * - decision
-     - ``u_replay.pointer_q``, from the offer register
-     - -866 ps
+     - side state read register ``peek_q``, from the scanner's picked side index
+     - -140 ps
    * - configuration
-     - fair-value slice read register
-     - +41 ps
+     - fair-value slice read register, from the ingress's ``upd_s1``
+     - -91 ps
