@@ -96,7 +96,7 @@ the configuration struct, and the other five at full size.
 
 ## Measured results
 
-The figures below are those of release 1.0. Each names the make target that measured it.
+The figures below are measured on the present RTL. Each names the make target that measured it.
 
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
@@ -110,8 +110,8 @@ The figures below are those of release 1.0. Each names the make target that meas
 | Fill on a quiet book to the requote's request beat, idle book stream | | 30 cycles (`replay_fill_quiet_book`) | `make test` |
 | Cancels of an instrument whose replay is held off by a full book stream | within 1,024 cycles of its replay bit | 296 to 513 cycles (`r2_starved_replay_cancels`) | `make test` |
 | Reciprocal error over all 65,536 operands | within 2^-16 | all within, worst exactly 2^-16 at the operand 1.0 (`tmq_recip_tb`) | `make test` |
-| Clock at the slow corner, full design | 575 MHz (1,739 ps) | 1,149 ps by the layout estimate of synthesis; every unit but the ingress laid out with no negative slack at either corner (`syn/README.rst`) | `make synth` |
-| Cells and area, full design | | 395,368 cells (55,996 registers), 240,158 um2 with the RAM macros | `make synth` |
+| Clock at the slow corner, full design | 575 MHz (1,739 ps) | 1,189 ps by the layout estimate of synthesis, worst path before repair -140 ps (known issues) | `make synth` |
+| Cells and area, full design | | 393,279 cells (56,242 registers), 239,849 um2 with the RAM macros | `make synth` |
 | Line and branch coverage of the RTL | 90% | lines 100.0%, branches 99.8%, every exclusion with its reason in `lint/verilator.vlt`; the five corner cases of the requirements each hit | `make coverage` |
 | Mutants caught | 30 of 30, at most two waived | 30 rows over all seven units, 15 control and 15 data: 25 killed, 3 proved equivalent, 2 waived with reasons (`dv/mutants/table.csv`) | `make mutants` |
 | Formal proofs | constraint unit and in-flight tracking | constraint unit (grid, post-only, ordering, collar, range) at 4-bit prices by k-induction of depth 10; per-side in-flight tracking (one request per side, own flight, requote after ack, no cancel dropped, no side live after the kill drains, request stream, kill bound) at 2 instruments by k-induction of depth 6 | `make formal` |
@@ -122,15 +122,13 @@ The figures below are those of release 1.0. Each names the make target that meas
 
 | Issue | Reason |
 |---|---|
-| The layout of the ingress unit ends with router DRC violations (spacing and shorts on M4 against the supply rails at its 64 register-file macros), best 5,075 after two attempts, so no corner timing is reported for it. | The register-file abstracts of the platform leave their M4 rails 0.024 um from the signal pins. The rail trimming that cleared the inventory unit was not tried on the ingress. |
-| The inventory unit routes cleanly only with copies of the register-file abstracts whose power rails stop 0.144 um inside the macro edge (`syn/trim_macro_rails.py`). On the platform's own abstracts it ended with 783 router faults. | The macros have no real layout, so only their abstracts change. A real register file would bring its own abstract. |
+| The inventory and ingress units route cleanly only with copies of the register-file abstracts whose power rails stop 0.144 um inside the macro edge (`syn/trim_macro_rails.py`). On the platform's own abstracts they ended with 783 and 5,075 router faults. | The macros have no real layout, so only their abstracts change. A real register file would bring its own abstract. |
 | The decision and configuration units are laid out at 64 instruments, and `make pnr` over all seven units in one call has not been run. | At full size the decision unit has about 260,000 cells. Each unit was laid out with `make pnr-unit`. |
-| Before repair, synthesis of the full design reports -971 ps and -866 ps on two nets of high fan-out: the ingress's initialization flag into the write address of the 64 book store macros, and the replay scanner's offer register into the replay bits and the book store address. | The layout estimate, which buffers such nets, meets the clock at 1,149 ps, and the unit layouts meet it after repair. The full design is not laid out as a whole. |
+| Before repair, synthesis of the full design reports -140 ps on the decision unit's side state read, from the scanner's picked side index, and -91 ps on the configuration unit's fair-value slice read, from the ingress's stage 1 instrument (`make synth`). | Both are reads from flops whose address net drives 27 to 41 pins through one gate. The layout estimate, which buffers such nets, meets the clock at 1,189 ps, and the unit layouts meet it after repair. The full design is not laid out as a whole. |
 | Equivalence of each routed unit was proved without pairing its registers one to one with the RTL, which is a weaker claim than a register-by-register match. | The equivalence job in `tools/` is set up that way; a paired run was not tried. |
 | With a book beat in every cycle, an instrument that needs a replay cannot get one, so its quotes are cancelled within 1,024 cycles (6,534 such cancels in `inflight_sustained_uniform`). | This is the specified behaviour: an instrument loses its quotes rather than quote on an old record, position or mode. |
 | An instrument never seen since reset keeps a set replay bit until its first update, and every sweep of the replay scanner offers it once, which the ingress discards. | It costs a few cycles of replay bandwidth per such instrument and sweep. |
 | The idle rule of the instrument buckets (full after 2^(time_bits-2) cycles) is shown by the token unit testbench at a 16-bit time only. | The 48-bit period is too long to simulate. |
-| Two coverage exclusions (`act()` in the decision resolution and `raw_clamp()` in inventory) work around the simulator's branch count of an if-else chain whose arms each return. The exclusions name line numbers. | Rewriting both functions with one return would let the branches count, and the line numbers must follow any edit above them. |
 | ERROR instrument cannot be raised at the full size. | Commands decode the instrument from 10 bits, which cannot name an instrument of 1,024 or more. |
 | The proofs hold at reduced sizes only (4-bit prices for the constraint unit, 2 and 4 instruments for the decision unit). | k-induction at larger sizes was not run within the time of a CI run. `FORMAL_TASKS="prove prove_wide cover"` adds the 4-instrument proof, which takes about 5 minutes. |
 | A bounded check of depth 14 did not find the fault of a scanner step that ignores whether its side is in flight. | The side state filters the scanner's candidates, so the fault shows only in the full proof, which does not close with it. |
