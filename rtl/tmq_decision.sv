@@ -4,9 +4,11 @@ module tmq_decision
   import tmq_pkg::*;
   import tmq_decision_pkg::*;
 #(
-    parameter cfg_t CFG   = CFG_DEFAULT,
-    parameter type  req_t = tmq_pkg::req_t,
-    parameter type  ack_t = tmq_pkg::ack_t
+    parameter cfg_t CFG = CFG_DEFAULT,
+    parameter type req_t = tmq_pkg::req_t,
+    parameter type ack_t = tmq_pkg::ack_t,
+    // Copies of the replay pick, one per group of the ingress's book store
+    localparam int unsigned PICK_COPIES = book_groups(CFG.instruments)
 ) (
     input logic              clk,
     // verilator lint_off SYNCASYNCNET
@@ -22,11 +24,12 @@ module tmq_decision
     output logic       [INSTR_W:0] slice_addr_o,
     input  dec_slice_t             slice_i,
 
-    input  entry_evt_t                 entry_i,
-    input  replay_drop_t               replay_drop_i,
-    output logic                       replay_pick_valid_o,
-    input  logic                       replay_pick_ready_i,
-    output logic         [INSTR_W-1:0] replay_pick_instrument_o,
+    input  entry_evt_t                                  entry_i,
+    input  replay_drop_t                                replay_drop_i,
+    output logic                                        replay_pick_valid_o,
+    input  logic                                        replay_pick_ready_i,
+    // One copy of the pick per group of the ingress's book store
+    output logic         [PICK_COPIES-1:0][INSTR_W-1:0] replay_pick_instrument_o,
 
     input  fill_evt_t                       fill_evt_i,
     input  pull_evt_t                       pull_evt_i,
@@ -153,6 +156,7 @@ module tmq_decision
   logic                                                 output_empty;
   events_t                                              resolve_events;
   logic                                                 ack_handshake;
+  logic                                                 ack_slot_ok;
 
   // Raise ack ready after the sweep, whatever the request port does
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -193,6 +197,10 @@ module tmq_decision
     end
   end
 
+  // The ack's slot names a side of this build, and the very side that the ack names
+  assign ack_slot_ok = 32'(ack_i.slot) < SIDES
+      && ack_i.slot == SLOT_W'({ack_i.instrument, ack_i.side});
+
   // Carry acks to their resolution, and kill withdrawals to the next one
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,18 +210,7 @@ module tmq_decision
     end else begin
       ack_first_q <= '{
           valid: ack_handshake,
-          index_ok:
-          32'(
-          ack_i.slot
-          ) <
-          SIDES
-          &&
-          ack_i.slot
-          ==
-          SLOT_W
-          '(
-          {ack_i.instrument, ack_i.side}
-          ),
+          index_ok: ack_slot_ok,
           index: SIDE_INDEX_W'(ack_i.slot),
           status: ack_i.status
       };
@@ -432,7 +429,8 @@ module tmq_decision
   };
 
   tmq_decision_replay #(
-      .CFG(CFG)
+      .CFG        (CFG),
+      .PICK_COPIES(PICK_COPIES)
   ) u_replay (
       .clk              (clk),
       .rst_ni           (rst_ni),
