@@ -1886,3 +1886,30 @@ from reset found a counterexample to the order table and credit faults at steps 
      - Level book
    * - Credit taken when the free count equals the operations in flight
      - Credit
+
+Builder synthesis
+~~~~~~~~~~~~~~~~~
+
+``make synth-book`` synthesizes the full-size builder at the slow corner against the 1,739 ps
+clock, with the same script, libraries and constraints as the engine. The figures below are
+those of its last run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells
+     - 229,114, of which 33,860 registers
+   * - Area
+     - 261,048 um2 with the 76 RAM macros (32 ``fakeram7_2048x39``, 44 ``fakeram7_256x256``)
+   * - Worst slack before repair
+     - +46.6 ps, on the write enable register of the level RAM into the 24 macros of one half
+   * - Layout estimate
+     - 878 ps, on the epoch lookup of the order table (``write_q`` through the forward select,
+       the way's instrument and the epoch mux into ``way_epoch_s4``)
+
+About a fifth of the gates serve the four epoch lookups of the order table, each a 16-bit read
+out of the 1,024 epochs, and a sixth the epoch flops themselves. These are the cost of clearing
+an instrument's orders without a search.
