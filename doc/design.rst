@@ -1910,6 +1910,7 @@ those of its last run.
      - 878 ps, on the epoch lookup of the order table (``write_q`` through the forward select,
        the way's instrument and the epoch mux into ``way_epoch_s4``)
 
-About a fifth of the gates serve the four epoch lookups of the order table, each a 16-bit read
-out of the 1,024 epochs, and a sixth the epoch flops themselves. These are the cost of clearing
-an instrument's orders without a search.
+By the rough count in the synthesis log, about a quarter of the gates serve the four epoch
+lookups of the order table, each a 16-bit read out of the 1,024 epochs, and a sixth are the epoch
+flops themselves. They are the cost of retiring an instrument's orders at a clear without a
+search.
