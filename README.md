@@ -115,7 +115,7 @@ The figures below are measured on the present RTL. Each names the make target th
 | Line and branch coverage of the RTL | 90% | lines 100.0%, branches 99.8%, every exclusion with its reason in `lint/verilator.vlt`; the five corner cases of the requirements each hit | `make coverage` |
 | Mutants caught | 30 of 30, at most two waived | 30 rows over all seven units, 15 control and 15 data: 25 killed, 3 proved equivalent, 2 waived with reasons (`dv/mutants/table.csv`) | `make mutants` |
 | Formal proofs | constraint unit and in-flight tracking | constraint unit (grid, post-only, ordering, collar, range) at 4-bit prices by k-induction of depth 10; per-side in-flight tracking (one request per side, own flight, requote after ack, no cancel dropped, no side live after the kill drains, request stream, kill bound) at 2 instruments by k-induction of depth 6 | `make formal` |
-| Layout per unit, both corners | routed, no DRC violation, no negative slack, equivalent | met by six of the seven units (decision and configuration at 64 instruments, inventory with trimmed register-file rails), each proved equivalent to its RTL; the ingress unit is a miss (known issues) | `make pnr-unit UNIT=...` |
+| Layout per unit, both corners | routed, no DRC violation, no negative slack, equivalent | met by all seven units in one run (decision and configuration at 64 instruments, inventory and ingress with trimmed register-file rails), each proved equivalent to its RTL (`syn/README.rst`) | `make pnr` |
 | Synthesized netlist started from unknown values | one top-level test passes, control outputs known out of reset | `smoke` passes, every valid and ready output known at each of the 2,637 edges out of reset | `make gl` |
 
 ## Known issues
@@ -123,7 +123,7 @@ The figures below are measured on the present RTL. Each names the make target th
 | Issue | Reason |
 |---|---|
 | The inventory and ingress units route cleanly only with copies of the register-file abstracts whose power rails stop 0.144 um inside the macro edge (`syn/trim_macro_rails.py`). On the platform's own abstracts they ended with 783 and 5,075 router faults. | The macros have no real layout, so only their abstracts change. A real register file would bring its own abstract. |
-| The decision and configuration units are laid out at 64 instruments, and `make pnr` over all seven units in one call has not been run. | At full size the decision unit has about 260,000 cells. Each unit was laid out with `make pnr-unit`. |
+| The decision and configuration units are laid out at 64 instruments. | At full size the decision unit has about 260,000 cells, far past what one layout run handles. |
 | Before repair, synthesis of the full design reports -140 ps on the decision unit's side state read, from the scanner's picked side index, and -91 ps on the configuration unit's fair-value slice read, from the ingress's stage 1 instrument (`make synth`). | Both are reads from flops whose address net drives 27 to 41 pins through one gate. The layout estimate, which buffers such nets, meets the clock at 1,189 ps, and the unit layouts meet it after repair. The full design is not laid out as a whole. |
 | Equivalence of each routed unit was proved without pairing its registers one to one with the RTL, which is a weaker claim than a register-by-register match. | The equivalence job in `tools/` is set up that way; a paired run was not tried. |
 | With a book beat in every cycle, an instrument that needs a replay cannot get one, so its quotes are cancelled within 1,024 cycles (6,534 such cancels in `inflight_sustained_uniform`). | This is the specified behaviour: an instrument loses its quotes rather than quote on an old record, position or mode. |
