@@ -65,6 +65,11 @@ include tools/pnr.mk
 
 # Units laid out by make pnr, one at a time, each as its own top
 PNR_UNITS ?= tmq_recip tmq_fairvalue tmq_constraint tmq_inventory tmq_ingress tmq_config tmq_decision
+PNR_BOOK_UNITS ?= tmq_book_intake tmq_book_publish tmq_book_config tmq_book_orders tmq_book_levels
+PNR_ALL_UNITS = $(PNR_UNITS) $(PNR_BOOK_UNITS)
+
+# Read each unit from the file list of its own block
+UNIT_RTL_F = $(if $(filter $(PNR_BOOK_UNITS),$(UNIT)),$(BOOK_RTL_F),$(RTL_F))
 -include $(if $(UNIT),syn/$(UNIT).mk)
 
 .PHONY: all lint lint-engine lint-book unit test test-engine test-book elab elab-engine elab-book \
@@ -188,10 +193,10 @@ synth-book:
 
 # Lay out every unit, then judge all reports together, so one failing unit does not hide the rest
 pnr:
-	@for unit in $(PNR_UNITS); do \
+	@for unit in $(PNR_ALL_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || echo "pnr: $$unit stopped early"; \
 	done
-	$(PYTHON) scripts/pnr_check.py $(BUILD)/pnr $(PNR_UNITS)
+	$(PYTHON) scripts/pnr_check.py $(BUILD)/pnr $(PNR_ALL_UNITS)
 
 # One unit from RTL to the routed netlist and its equivalence check
 pnr-unit:

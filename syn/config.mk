@@ -8,7 +8,10 @@ export DESIGN_NICKNAME = $(TMQ_UNIT)
 export PLATFORM = asap7
 
 TMQ_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-export VERILOG_FILES = $(addprefix $(TMQ_HOME)/,$(shell grep -v '^//' $(TMQ_HOME)/rtl/tmq.f))
+
+# File list of the block that holds the top, the engine or the order-book builder
+TMQ_RTL_F ?= $(if $(filter tmq_book_%,$(TMQ_UNIT)),rtl/tmq_book.f,rtl/tmq.f)
+export VERILOG_FILES = $(addprefix $(TMQ_HOME)/,$(shell grep -v '^//' $(TMQ_HOME)/$(TMQ_RTL_F)))
 export SDC_FILE = $(TMQ_HOME)/syn/tmq.sdc
 export SYNTH_HDL_FRONTEND = slang
 
