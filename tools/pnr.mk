@@ -13,7 +13,7 @@ PNR_RESULTS = $(PNR_FLOW_DIR)/results/asap7/$(UNIT)/base
 PNR_EQUIV_DIR = $(PNR_DIR)/equiv
 
 # Synthesis of one unit, with the stages and the reference for equivalence
-UNIT_SYNTH_RUN = SYNTH_TOP=$(UNIT) SYNTH_RTL_F=$(RTL_F) SYNTH_SDC=$(SDC_FILE) SYNTH_OUT=$(PNR_SYNTH_DIR) \
+UNIT_SYNTH_RUN = SYNTH_TOP=$(UNIT) SYNTH_RTL_F=$(UNIT_RTL_F) SYNTH_SDC=$(SDC_FILE) SYNTH_OUT=$(PNR_SYNTH_DIR) \
   SYNTH_UNITS= SYNTH_PARAMETERS="$(UNIT_PARAMETERS)" \
   SYNTH_STAGES=$(PNR_SYNTH_DIR)/stages SYNTH_REFERENCE=$(PNR_SYNTH_DIR)/reference.v \
   SYNTH_LIBS="$(WC_LIB_FILES) $(MACRO_LIB_FILES)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
@@ -22,7 +22,7 @@ UNIT_SYNTH_RUN = SYNTH_TOP=$(UNIT) SYNTH_RTL_F=$(RTL_F) SYNTH_SDC=$(SDC_FILE) SY
 # Stock flow on the router, from the netlist of synthesis; -o keeps the flow from
 # synthesizing again over the copied netlist
 UNIT_LAYOUT_RUN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_FLOW_DIR) TMQ_UNIT=$(UNIT) \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_FLOW_DIR) TMQ_UNIT=$(UNIT) TMQ_RTL_F=$(UNIT_RTL_F) \
   SYNTH_NETLIST_FILES=$(PNR_SYNTH_DIR)/$(UNIT).v OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
   RUN_RECORD=1 \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
