@@ -9,14 +9,16 @@ export PLATFORM = asap7
 
 TMQ_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# File list of the block that holds the top, the engine or the order-book builder
+# File list of the block that holds the top, the engine or the order-book builder.
+# Expand the lists once, because every step of the flow evaluates each exported
+# variable again, and the shell calls then cost about half a minute a step.
 TMQ_RTL_F ?= $(if $(filter tmq_book_%,$(TMQ_UNIT)),rtl/tmq_book.f,rtl/tmq.f)
-export VERILOG_FILES = $(addprefix $(TMQ_HOME)/,$(shell grep -v '^//' $(TMQ_HOME)/$(TMQ_RTL_F)))
+export VERILOG_FILES := $(addprefix $(TMQ_HOME)/,$(shell grep -v '^//' $(TMQ_HOME)/$(TMQ_RTL_F)))
 export SDC_FILE = $(TMQ_HOME)/syn/tmq.sdc
 export SYNTH_HDL_FRONTEND = slang
 
 # Macros that the RAM wrappers instantiate
-MACRO_NAMES = $(basename $(notdir $(shell grep -v '^//' $(TMQ_HOME)/rtl/macros.f)))
+MACRO_NAMES := $(basename $(notdir $(shell grep -v '^//' $(TMQ_HOME)/rtl/macros.f)))
 export ADDITIONAL_LEFS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(name).lef)
 export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
 export MACRO_PLACE_HALO = 2 2
