@@ -130,7 +130,9 @@ Every output goes into `build`, which is not kept under version control. `make s
 
 The engine is laid out unit by unit, because the full engine is far past the size that one
 layout run handles. The decision and configuration units are laid out at 64 instruments through
-the configuration struct, and the other five at full size.
+the configuration struct, and the other five at full size. The builder is laid out the same way,
+with its order table at 64 instruments and 256 sets, its level book at 64 instruments, and its
+other three units at full size.
 
 ## Documents
 
@@ -184,6 +186,7 @@ The builder has not been released yet. Each figure names the make target that me
 | Records against the reference model | exact for every message sequence | every record bit for bit in 83 top-level runs at the default and a small configuration, 30 level book unit scenarios and the run into the engine (`tmq_book_levels_tb`, `tmq_book_chain_tb`) | `make test` |
 | Clock at the slow corner | 575 MHz (1,739 ps) | worst path before repair +46.6 ps of slack, 878 ps by the layout estimate | `make synth-book` |
 | Cells and area | | 229,114 cells (33,860 registers), 261,048 um2 with 76 RAM macros | `make synth-book` |
+| Layout per unit, both corners | routed, no DRC violation, no negative slack, equivalent | met by all five units (order table and level book at reduced sizes), worst setup slack 608.6 ps at the slow corner and worst hold slack 12.9 ps at the fast one, each proved equivalent to its RTL | `make pnr PNR_UNITS=` |
 | Line and branch coverage of the RTL | 90% | lines 808 of 815 (99.1%), branches 293 of 297 (98.7%), with no exclusion; the 9 cover points of the test plan each hit | `make coverage` |
 | Mutants caught | 30 of 30, at most two waived | 30 rows over the five units, 15 control and 15 data: 27 killed, 3 proved equivalent, none waived (`dv/mutants/table.csv`) | `make mutants` |
 | Formal proofs | live once, sorted levels, forwarding, no FIFO overflow | all four at 2 instruments, 2 sets of 2 ways, a stash of 2 and 4 levels by k-induction (order table depth 8, level book depth 4, credit depth 12), with covers of both FIFO cases of the review | `make formal` |
@@ -204,5 +207,6 @@ The builder has not been released yet. Each figure names the make target that me
 | ERROR instrument cannot be raised at the full size. | Commands decode the instrument from 10 bits, which cannot name an instrument of 1,024 or more. |
 | The proofs hold at reduced sizes only (4-bit prices for the constraint unit, 2 and 4 instruments for the decision unit). | k-induction at larger sizes was not run within the time of a CI run. `FORMAL_TASKS="prove prove_wide cover"` adds the 4-instrument proof, which takes about 5 minutes. |
 | A bounded check of depth 14 did not find the fault of a scanner step that ignores whether its side is in flight. | The side state filters the scanner's candidates, so the fault shows only in the full proof, which does not close with it. |
-| The builder has not been laid out, its routed netlist has not been proved equal to its RTL, and its synthesized netlist has not been run at gate level. | These are the steps of the builder's first release, which follow its RTL and tests. |
+| The builder's synthesized netlist has not been run at gate level. | This is a step of the builder's first release, which follows its layout. |
+| The builder's level book is laid out at 64 instruments with about 52,000 cells, past the 40,000 cells of one layout run. | Its 16 levels a side set the logic that must meet the clock, so only the RAM was reduced. It routes cleanly in about 10 minutes. |
 | The builder's level short (LEVEL_SHORT, ERROR bit 8) is reached at the ports only past the epoch limit, so no top-level test reaches it. The level book unit testbench (`tmq_book_levels_tb`) drives both of its cases directly. | The order table governs every decrease, so a short needs an order that came back after 65,536 clears of its instrument, which `book_small_epoch_wrap` avoids by writing the order's set. |
