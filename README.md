@@ -208,5 +208,5 @@ The builder has not been released yet. Each figure names the make target that me
 | The proofs hold at reduced sizes only (4-bit prices for the constraint unit, 2 and 4 instruments for the decision unit). | k-induction at larger sizes was not run within the time of a CI run. `FORMAL_TASKS="prove prove_wide cover"` adds the 4-instrument proof, which takes about 5 minutes. |
 | A bounded check of depth 14 did not find the fault of a scanner step that ignores whether its side is in flight. | The side state filters the scanner's candidates, so the fault shows only in the full proof, which does not close with it. |
 | The builder's synthesized netlist has not been run at gate level. | This is a step of the builder's first release, which follows its layout. |
-| The builder's level book is laid out at 64 instruments with about 52,000 cells, past the 40,000 cells of one layout run. | Its 16 levels a side set the logic that must meet the clock, so only the RAM was reduced. It routes cleanly in about 10 minutes. |
+| The builder's level book is laid out at 64 instruments with about 52,000 cells, past the 40,000 cells of one layout run. | Its 16 levels a side set the logic that must meet the clock, so only the RAM was reduced. It routes cleanly in about 10 minutes, and one run at full size (75,134 cells after layout) passed every check with 131.9 ps of setup slack (`syn/README.rst`). |
 | The builder's level short (LEVEL_SHORT, ERROR bit 8) is reached at the ports only past the epoch limit, so no top-level test reaches it. The level book unit testbench (`tmq_book_levels_tb`) drives both of its cases directly. | The order table governs every decrease, so a short needs an order that came back after 65,536 clears of its instrument, which `book_small_epoch_wrap` avoids by writing the order's set. |
