@@ -173,7 +173,7 @@ The figures below are measured on the present RTL. Each names the make target th
 
 ### Order-book builder
 
-The builder has not been released yet. Each figure names the make target that measured it.
+The figures below are those of the builder's first release, 1.0. Each names the make target that measured it.
 
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
