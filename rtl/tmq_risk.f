@@ -1,0 +1,11 @@
+// Pre-trade risk gate RTL in compile order
+rtl/tmq_risk_pkg.sv
+rtl/tmq_ram_pkg.sv
+rtl/tmq_ram_1r1w.sv
+rtl/tmq_reset_sync.sv
+rtl/tmq_risk_intake.sv
+rtl/tmq_risk_limits.sv
+rtl/tmq_risk_state.sv
+rtl/tmq_risk_output.sv
+rtl/tmq_risk_config.sv
+rtl/tmq_risk_top.sv
