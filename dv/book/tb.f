@@ -4,5 +4,5 @@ dv/book/model/tmq_book_model_pkg.sv
 dv/book/tb/tmq_book_tb_pkg.sv
 dv/book/tb/tmq_book_feed.sv
 dv/book/tb/tmq_book_sink.sv
-dv/book/tb/tmq_book_axi.sv
+dv/common/tmq_axi_lite_master.sv
 dv/book/tb/tmq_book_tb.sv

@@ -142,7 +142,7 @@ module tmq_book_tb;
       .data_i (book_data)
   );
 
-  tmq_book_axi u_axi (
+  tmq_axi_lite_master u_axi (
       .clk    (clk),
       .cycle_i(cycle),
       .start_i(msg_ready),

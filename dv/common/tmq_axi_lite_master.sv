@@ -1,6 +1,6 @@
-// Builder AXI4-Lite master
+// AXI4-Lite master for the testbenches
 
-module tmq_book_axi (
+module tmq_axi_lite_master (
     input logic   clk,
     input longint cycle_i,
     input logic   start_i,
