@@ -14,6 +14,10 @@ BOOK_SIM = $(SIM_RUN) --top $(BOOK_TB_TOP) -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(
 BOOK_SIM_RANDOM_ARGS = --two-state=random:{seed} --two-state-module $(BOOK_TOP)
 BOOK_SIM_SMALL_ARGS = -D TMQ_BOOK_SMALL
 
+# Gate top-level testbench runs, passed to the runner by the Makefile
+RISK_SIM = $(SIM_RUN) --top $(RISK_TB_TOP) -f $(RISK_RTL_F) -f $(MACROS_F) -f $(RISK_TB_F)
+RISK_SIM_RANDOM_ARGS = --two-state=random:{seed} --two-state-module $(RISK_TOP)
+
 # Gate-level run of the synthesized netlist with the platform's cell models, timing off,
 # from unknown values; only the packages of the RTL list are compiled beside the netlist
 CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
@@ -28,6 +32,12 @@ BOOK_GL_RUN = $(SIM) --cache $(BUILD)/gl-book/sim-cache --timescale 1ns/1ps -nos
   --top $(BOOK_TB_TOP) $(BOOK_RTL_PACKAGES) $(BOOK_GL_NETLIST) $(addprefix -v ,$(CELL_MODELS)) -f $(MACROS_F) \
   -f $(BOOK_TB_F) $(BOOK_GL_CHECK) --seed 1 +TEST=$(BOOK_GL_TEST) +SEED=1
 
+# The same for the gate
+RISK_RTL_PACKAGES = $(filter %_pkg.sv,$(shell grep -v '^//' $(RISK_RTL_F)))
+RISK_GL_RUN = $(SIM) --cache $(BUILD)/gl-risk/sim-cache --timescale 1ns/1ps -nospecify -D TMQ_GATE_LEVEL \
+  --top $(RISK_TB_TOP) $(RISK_RTL_PACKAGES) $(RISK_GL_NETLIST) $(addprefix -v ,$(CELL_MODELS)) -f $(MACROS_F) \
+  -f $(RISK_TB_F) $(RISK_GL_CHECK) --seed 1 +TEST=$(RISK_GL_TEST) +SEED=1
+
 # Synthesis
 GATESYN := gatesyn
 THREADS ?= $(shell nproc)
@@ -38,6 +48,9 @@ ELAB_RUN = $(GATESYN) --run-record $(BUILD)/elab/run.json lint --top $(TOP) \
 
 ELAB_BOOK_RUN = $(GATESYN) --run-record $(BUILD)/elab-book/run.json lint --top $(BOOK_TOP) \
   --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) -f $(BOOK_RTL_F)
+
+ELAB_RISK_RUN = $(GATESYN) --run-record $(BUILD)/elab-risk/run.json lint --top $(RISK_TOP) \
+  --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) -f $(RISK_RTL_F)
 
 SYNTH_TOP_UNITS := u_reset_sync u_ingress u_recip u_fairvalue u_inventory u_constraint u_decision u_config
 SYNTH_RUN = SYNTH_TOP=$(TOP) SYNTH_RTL_F=$(RTL_F) SYNTH_SDC=$(SDC_FILE) SYNTH_OUT=$(BUILD)/synth \
@@ -50,6 +63,12 @@ BOOK_SYNTH_RUN = SYNTH_TOP=$(BOOK_TOP) SYNTH_RTL_F=$(BOOK_RTL_F) SYNTH_SDC=$(SDC
   SYNTH_UNITS="$(BOOK_SYNTH_UNITS)" \
   SYNTH_LIBS="$(WC_LIB_FILES) $(MACRO_LIB_FILES)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
   SYNTH_THREADS=$(THREADS) $(GATESYN) --run-record $(BUILD)/synth-book/run.json tools/synth.tcl
+
+RISK_SYNTH_UNITS := u_reset_sync u_intake u_limits u_state u_output u_config
+RISK_SYNTH_RUN = SYNTH_TOP=$(RISK_TOP) SYNTH_RTL_F=$(RISK_RTL_F) SYNTH_SDC=$(SDC_FILE) SYNTH_OUT=$(BUILD)/synth-risk \
+  SYNTH_UNITS="$(RISK_SYNTH_UNITS)" \
+  SYNTH_LIBS="$(WC_LIB_FILES) $(MACRO_LIB_FILES)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
+  SYNTH_THREADS=$(THREADS) $(GATESYN) --run-record $(BUILD)/synth-risk/run.json tools/synth.tcl
 
 # Check that the team's tools are on PATH, since no package installs them
 .PHONY: tools-check
