@@ -32,13 +32,27 @@ CHAIN_TB_TOP := tmq_book_chain_tb
 CHAIN_SOURCES = -f $(RTL_F) $(BOOK_ONLY_SOURCES) -f $(MACROS_F) dv/model/tmq_model_pkg.sv $(BOOK_MODEL) \
   dv/tb/tmq_tb_pkg.sv dv/tb/tmq_order_entry.sv dv/tb/tmq_axi_master.sv dv/book/chain/tmq_book_chain_tb.sv
 
-# Unit testbenches, each top with its sources; the chain bench runs the builder into the engine
-UNIT_TOPS := $(RECIP_TB_TOP) $(TOKENS_TB_TOP) $(REPLAY_TB_TOP) $(LEVELS_TB_TOP) $(CHAIN_TB_TOP)
+# Pre-trade risk gate
+RISK_RTL_F := rtl/tmq_risk.f
+RISK_TB_F := dv/risk/tb.f
+RISK_TOP := tmq_risk_top
+RISK_TB_TOP := tmq_risk_tb
+RISK_ONLY_SOURCES = $(filter-out $(shell grep -v '^//' $(RTL_F)),$(shell grep -v '^//' $(RISK_RTL_F)))
+RISK_CHAIN_TB_TOP := tmq_risk_chain_tb
+RISK_CHAIN_SOURCES = -f $(RTL_F) $(RISK_ONLY_SOURCES) -f $(MACROS_F) dv/model/tmq_model_pkg.sv dv/tb/tmq_tb_pkg.sv \
+  dv/tb/tmq_order_entry.sv dv/tb/tmq_axi_master.sv dv/common/tmq_axi_lite_master.sv \
+  dv/risk/chain/tmq_risk_chain_tb.sv
+
+# Unit testbenches, each top with its sources; the chain benches run the builder into the engine
+# and the engine through the gate
+UNIT_TOPS := $(RECIP_TB_TOP) $(TOKENS_TB_TOP) $(REPLAY_TB_TOP) $(LEVELS_TB_TOP) $(CHAIN_TB_TOP) \
+  $(RISK_CHAIN_TB_TOP)
 $(RECIP_TB_TOP)_SOURCES := $(RECIP_SOURCES)
 $(TOKENS_TB_TOP)_SOURCES := $(TOKENS_SOURCES)
 $(REPLAY_TB_TOP)_SOURCES := $(REPLAY_SOURCES)
 $(LEVELS_TB_TOP)_SOURCES := $(LEVELS_SOURCES)
 $(CHAIN_TB_TOP)_SOURCES = $(CHAIN_SOURCES)
+$(RISK_CHAIN_TB_TOP)_SOURCES = $(RISK_CHAIN_SOURCES)
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -72,13 +86,13 @@ PNR_ALL_UNITS = $(PNR_UNITS) $(PNR_BOOK_UNITS)
 UNIT_RTL_F = $(if $(filter $(PNR_BOOK_UNITS),$(UNIT)),$(BOOK_RTL_F),$(RTL_F))
 -include $(if $(UNIT),syn/$(UNIT).mk)
 
-.PHONY: all lint lint-engine lint-book unit test test-engine test-book elab elab-engine elab-book \
-  synth synth-book coverage coverage-engine coverage-book formal mutants pnr pnr-unit gl gl-engine \
-  gl-book clean
+.PHONY: all lint lint-engine lint-book lint-risk unit test test-engine test-book test-risk elab \
+  elab-engine elab-book elab-risk synth synth-book synth-risk coverage coverage-engine coverage-book \
+  coverage-risk formal mutants pnr pnr-unit gl gl-engine gl-book gl-risk clean
 
 all: lint test elab
 
-lint: lint-engine lint-book
+lint: lint-engine lint-book lint-risk
 
 lint-engine:
 	@echo "lint: $(TOP)"
@@ -113,6 +127,15 @@ lint-book:
 	$(SLANG_LINT) -DTMQ_BOOK_SMALL --top $(BOOK_TB_TOP) -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F)
 	@echo "lint: 4 builder builds clean"
 
+lint-risk:
+	@echo "lint: $(RISK_TOP)"
+	$(VERILATOR_LINT) --top-module $(RISK_TOP) -f $(RISK_RTL_F) -f $(MACROS_F)
+	$(SLANG_LINT) --top $(RISK_TOP) -f $(RISK_RTL_F) -f $(MACROS_F)
+	@echo "lint: $(RISK_TB_TOP)"
+	$(VERILATOR_LINT) --top-module $(RISK_TB_TOP) -f $(RISK_RTL_F) -f $(MACROS_F) -f $(RISK_TB_F)
+	$(SLANG_LINT) --top $(RISK_TB_TOP) -f $(RISK_RTL_F) -f $(MACROS_F) -f $(RISK_TB_F)
+	@echo "lint: 2 gate builds clean"
+
 # Run one unit testbench and add its closing line to the running sums. A bench that exits with
 # an error or prints no closing line counts one failure more.
 define unit_bench
@@ -134,7 +157,7 @@ unit:
 	  echo "test: unit benches $$unit_pass passed, $$unit_fail failed"; \
 	  [ "$$unit_fail" -eq 0 ]
 
-# Top-level lists of the two blocks
+# Top-level lists of the three blocks
 test-engine:
 	@mkdir -p $(BUILD)/test
 	@echo "test: engine top-level list"
@@ -147,15 +170,22 @@ test-book:
 	  TMQ_SIM_SMALL_ARGS="$(BOOK_SIM_SMALL_ARGS)" TMQ_TEST_DIR=$(BUILD)/test/book \
 	  $(PYTHON) dv/run_tests.py --list dv/book/tests.list 2>&1 | tee $(BUILD)/test/book.log
 
-# Sum the unit benches and both top-level lists into one closing line
+test-risk:
+	@mkdir -p $(BUILD)/test
+	@echo "test: gate top-level list"
+	@TMQ_SIM="$(RISK_SIM)" TMQ_SIM_RANDOM_ARGS="$(RISK_SIM_RANDOM_ARGS)" TMQ_TEST_DIR=$(BUILD)/test/risk \
+	  $(PYTHON) dv/run_tests.py --list dv/risk/tests.list 2>&1 | tee $(BUILD)/test/risk.log
+
+# Sum the unit benches and the three top-level lists into one closing line
 test:
 	@rm -f $(BUILD)/test/summary.txt
 	@$(MAKE) --no-print-directory unit || true
 	@$(MAKE) --no-print-directory test-engine || true
 	@$(MAKE) --no-print-directory test-book || true
+	@$(MAKE) --no-print-directory test-risk || true
 	@read unit_pass unit_fail < $(BUILD)/test/unit.count; \
 	  passed=$$unit_pass; failed=$$unit_fail; \
-	  for log in top book; do \
+	  for log in top book risk; do \
 	    summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/test/$$log.log | tail -n 1 || true); \
 	    if [ -z "$$summary" ]; then echo "test: $$log list gave no result"; summary="0 passed, 1 failed"; fi; \
 	    read list_pass _ list_fail _ <<< "$${summary//,/}"; \
@@ -164,13 +194,19 @@ test:
 	  echo "$$passed passed, $$failed failed" | tee $(BUILD)/test/summary.txt; \
 	  [ "$$failed" -eq 0 ]
 
-elab: elab-engine elab-book
+elab: elab-engine elab-book elab-risk
 
 elab-book:
 	@mkdir -p $(BUILD)/elab-book
 	@echo "elab: $(BOOK_TOP) with the chip rules, no latches"
 	$(ELAB_BOOK_RUN) 2>&1 | tee $(BUILD)/elab-book/elab.log
 	$(PYTHON) tools/hooks/run_record.py $(BUILD)/elab-book/run.json
+
+elab-risk:
+	@mkdir -p $(BUILD)/elab-risk
+	@echo "elab: $(RISK_TOP) with the chip rules, no latches"
+	$(ELAB_RISK_RUN) 2>&1 | tee $(BUILD)/elab-risk/elab.log
+	$(PYTHON) tools/hooks/run_record.py $(BUILD)/elab-risk/run.json
 
 elab-engine:
 	@mkdir -p $(BUILD)/elab
@@ -191,6 +227,13 @@ synth-book:
 	$(BOOK_SYNTH_RUN) 2>&1 | tee $(BUILD)/synth-book/synth.log
 	$(PYTHON) tools/hooks/run_record.py $(BUILD)/synth-book/run.json
 	@echo "synth: reports in $(BUILD)/synth-book"
+
+synth-risk:
+	@mkdir -p $(BUILD)/synth-risk
+	@echo "synth: $(RISK_TOP) at the slow corner, 575 MHz"
+	$(RISK_SYNTH_RUN) 2>&1 | tee $(BUILD)/synth-risk/synth.log
+	$(PYTHON) tools/hooks/run_record.py $(BUILD)/synth-risk/run.json
+	@echo "synth: reports in $(BUILD)/synth-risk"
 
 # Lay out every unit, then judge all reports together, so one failing unit does not hide the rest
 pnr:
@@ -219,20 +262,24 @@ pnr-unit:
 	@date +%s > $(PNR_DIR)/end.txt
 	@echo "pnr: $(UNIT) done"
 
-# One top-level test of each block on its netlist of make synth or make synth-book, which also
-# checks that the control outputs are known at every edge out of reset
+# One top-level test of each block on its netlist of make synth, synth-book or synth-risk, which
+# also checks that the control outputs are known at every edge out of reset
 GL_NETLIST ?= $(BUILD)/synth/$(TOP).v
 GL_TEST ?= smoke
 GL_CHECK := dv/gl/tmq_gl_check.sv
 BOOK_GL_NETLIST ?= $(BUILD)/synth-book/$(BOOK_TOP).v
 BOOK_GL_TEST ?= book_smoke
 BOOK_GL_CHECK := dv/gl/tmq_book_gl_check.sv
+RISK_GL_NETLIST ?= $(BUILD)/synth-risk/$(RISK_TOP).v
+RISK_GL_TEST ?= risk_smoke
+RISK_GL_CHECK := dv/gl/tmq_risk_gl_check.sv
 
-# Run the builder's even when the engine's fails
+# Run every block's even when another's fails
 gl:
 	@status=0; \
 	  $(MAKE) --no-print-directory gl-engine || status=1; \
 	  $(MAKE) --no-print-directory gl-book || status=1; \
+	  $(MAKE) --no-print-directory gl-risk || status=1; \
 	  exit $$status
 
 gl-engine:
@@ -252,11 +299,21 @@ gl-book:
 	  { echo "gl: $(BOOK_GL_TEST) did not pass"; exit 1; }
 	@echo "gl: $(BOOK_GL_TEST) passed with every control output known out of reset"
 
-# Judge each block on its own, and run the builder's even when the engine's falls short
+gl-risk:
+	@test -f $(RISK_GL_NETLIST) || { echo "gl: no netlist $(RISK_GL_NETLIST), run make synth-risk first"; exit 1; }
+	@mkdir -p $(BUILD)/gl-risk
+	@echo "gl: $(RISK_GL_TEST) on $(RISK_GL_NETLIST) from unknown values"
+	$(RISK_GL_RUN) 2>&1 | tee $(BUILD)/gl-risk/$(RISK_GL_TEST).log
+	@grep -q "^TEST $(RISK_GL_TEST) PASSED" $(BUILD)/gl-risk/$(RISK_GL_TEST).log || \
+	  { echo "gl: $(RISK_GL_TEST) did not pass"; exit 1; }
+	@echo "gl: $(RISK_GL_TEST) passed with every control output known out of reset"
+
+# Judge each block on its own, and run every block's even when another's falls short
 coverage:
 	@status=0; \
 	  $(MAKE) --no-print-directory coverage-engine || status=1; \
 	  $(MAKE) --no-print-directory coverage-book || status=1; \
+	  $(MAKE) --no-print-directory coverage-risk || status=1; \
 	  exit $$status
 
 # Build the C++ unoptimized, because the tests inline into one coroutine that gcc takes over
@@ -315,6 +372,30 @@ coverage-book:
 	  $(PYTHON) scripts/coverage.py --block book $(BUILD)/coverage-book/coverage.info $(BUILD)/coverage-book/*.dat | tee $(BUILD)/coverage-book/summary.txt || status=1; \
 	  exit $$status
 
+# The gate's cover points sit in a module bound into its top, built only here. Its C++ is
+# compiled unoptimized, as the builder's is.
+RISK_COVER := dv/risk/tb/tmq_risk_cover.sv
+RISK_COVERAGE_BUILD = $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user --x-assign unique \
+  --x-initial unique --timescale 1ns/1ps -Wno-fatal lint/verilator.vlt --top-module $(RISK_TB_TOP) \
+  -f $(RISK_RTL_F) -f $(MACROS_F) -f $(RISK_TB_F) $(RISK_COVER) -o V$(RISK_TB_TOP) -j $(COVERAGE_BUILD_JOBS) \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+RISK_COVERAGE_ARGS = +verilator+seed+{seed} +verilator+rand+reset+2 \
+  +verilator+coverage+file+$(BUILD)/coverage-risk/{test}_{seed}.dat
+
+coverage-risk:
+	@mkdir -p $(BUILD)/coverage-risk
+	@echo "coverage: build $(RISK_TB_TOP) with line and branch coverage"
+	$(RISK_COVERAGE_BUILD) --Mdir $(BUILD)/coverage-risk/obj
+	rm -f $(BUILD)/coverage-risk/*.dat
+	@status=0; \
+	  TMQ_SIM="$(BUILD)/coverage-risk/obj/V$(RISK_TB_TOP)" TMQ_SIM_RANDOM_ARGS= TMQ_TEST_DIR=$(BUILD)/coverage-risk/logs \
+	  TMQ_SIM_ARGS="$(RISK_COVERAGE_ARGS)" \
+	  $(PYTHON) dv/run_tests.py --list dv/risk/tests.list || status=1; \
+	  verilator_coverage --write-info $(BUILD)/coverage-risk/coverage.info $(BUILD)/coverage-risk/*.dat; \
+	  verilator_coverage --annotate $(BUILD)/coverage-risk/annotated $(BUILD)/coverage-risk/*.dat > /dev/null; \
+	  $(PYTHON) scripts/coverage.py --block risk $(BUILD)/coverage-risk/coverage.info $(BUILD)/coverage-risk/*.dat | tee $(BUILD)/coverage-risk/summary.txt || status=1; \
+	  exit $$status
+
 # The wider proofs take longer than CI allows: FORMAL_TASKS="prove prove_wide cover" runs them
 FORMAL_TASKS ?= prove cover
 
@@ -334,13 +415,14 @@ formal:
 	done; \
 	exit $$status
 
-# MUTANT_IDS picks rows of the table, for example MUTANT_IDS="31 32". The builder's rows run
-# on the builder's testbench, whose command goes in a variable of its own.
+# MUTANT_IDS picks rows of the table, for example MUTANT_IDS="31 32". The builder's and the
+# gate's rows run on their own testbenches, whose commands go in variables of their own.
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_IDS ?=
 
 mutants:
-	TMQ_BOOK_SIM="$(BOOK_SIM)" $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) $(MUTANT_IDS)
+	TMQ_BOOK_SIM="$(BOOK_SIM)" TMQ_RISK_SIM="$(RISK_SIM)" \
+	  $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) $(MUTANT_IDS)
 
 clean:
 	rm -rf $(BUILD)
