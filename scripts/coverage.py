@@ -35,18 +35,28 @@ BOOK_BINS = {
     "cg_tmq_builder_command_credit.cp_fifo.fifo_full": "record FIFO full with a command waiting",
 }
 
-# Each block is judged on its own RTL files and bins
+# Cases of the gate's test plan
+RISK_BINS = {}
+
+# Each block is judged on its own RTL files, named by their prefix, and bins. The engine has
+# every file that no other block's prefix names.
 BLOCKS = {
-    "engine": {"book_files": False, "bins": ENGINE_BINS},
-    "book": {"book_files": True, "bins": BOOK_BINS},
+    "engine": {"prefix": None, "bins": ENGINE_BINS},
+    "book": {"prefix": "tmq_book_", "bins": BOOK_BINS},
+    "risk": {"prefix": "tmq_risk_", "bins": RISK_BINS},
 }
+PREFIXES = [block["prefix"] for block in BLOCKS.values() if block["prefix"]]
 
 COVERGROUP_PAGE = "v_covergroup/"
 
 
 def in_block(source, block):
-    """Whether an RTL file belongs to a block: the builder has rtl/tmq_book_*, the engine the rest."""
-    return os.path.basename(source).startswith("tmq_book_") == BLOCKS[block]["book_files"]
+    """Whether an RTL file belongs to a block."""
+    name = os.path.basename(source)
+    prefix = BLOCKS[block]["prefix"]
+    if prefix:
+        return name.startswith(prefix)
+    return not any(name.startswith(other) for other in PREFIXES)
 
 
 def read_lcov(path, block_name):
@@ -123,9 +133,11 @@ def report_bins(bins, required):
     for name in sorted(bins):
         mark = "required" if name in required else ""
         print(f"  {name:70} {bins[name]:>9} {mark}")
-    passed = bool(bins)
+    passed = bool(bins) and bool(required)
     if not bins:
         print("cover points: the data holds no covergroup bins")
+    if not required:
+        print("cover points: the block names no required bins")
     for name, label in required.items():
         hits = bins.get(name)
         if hits is None:
