@@ -31,6 +31,12 @@ BLOCKS = {
         "list": "rtl/tmq_book.f",
         "simulator": "TMQ_BOOK_SIM",
     },
+    "risk": {
+        "units": ["risk_intake", "risk_limits", "risk_state", "risk_output", "risk_config"],
+        "top": "tmq_risk_top",
+        "list": "rtl/tmq_risk.f",
+        "simulator": "TMQ_RISK_SIM",
+    },
 }
 UNITS = [unit for block in BLOCKS.values() for unit in block["units"]]
 UNIT_TEST = "tmq_recip_tb"
