@@ -1,9 +1,11 @@
 Tamarack-MMQG interface specification
 =====================================
 
-Tamarack-MMQG holds two blocks, the quote engine and the order-book builder. Each has its own
-top, file list, package and registers, and each can be used without the other. The builder's
-record is the engine's book record, so the builder can feed the engine's book port directly.
+Tamarack-MMQG holds three blocks: the quote engine, the order-book builder and the pre-trade
+risk gate. Each has its own top, file list, package and registers, and each can be used without
+the others. The builder's record is the engine's book record, so the builder can feed the
+engine's book port directly. The gate's records are the engine's request, ack and fill records,
+so the gate can be placed between the engine and order entry.
 
 Quote engine
 ------------
@@ -2289,3 +2291,1062 @@ Builder limits
 * The builder does not recover from a feed gap on its own.
 * After a reset the output sequence numbers restart from 1, so the consumer must be reset
   with the builder.
+
+Pre-trade risk gate
+-------------------
+
+The pre-trade risk gate sits inline between an order source, such as the quote engine, and
+order entry. Every request that the source sends is either forwarded to order entry unchanged or
+answered by the gate itself with a reject. Acks and fills from order entry pass back through the
+gate to the source unchanged, and on the way they update the gate's view of every instrument's
+position and open orders, which the checks of later requests use. The gate's records are the
+quote engine's request, ack and fill records bit for bit, so it can be placed between the engine
+and order entry without a change to either. It is a block of its own with its own top
+(``tmq_risk_top``), file list (``rtl/tmq_risk.f``), package (``tmq_risk_pkg``) and registers.
+
+All work passes one ordered event pipeline that issues at most one event a cycle. An event is a
+request, an ack, a fill, a register command or a kill conversion (`Gate kill`_). Per-instrument
+limits and state are held in RAMs with one row per instrument, and back-to-back events of one
+instrument see each other's effects. The result of every event is exactly that of processing
+the events one at a time in issue order, except for the open notional and the rate bucket, which
+are defined by issue cycle. Everything is synchronous to ``clk`` (575 MHz), and every time below
+is counted in cycles of that clock.
+
+Gate sizes
+~~~~~~~~~~
+
+The sizes are fields of the configuration struct ``tmq_risk_pkg::cfg_t``, passed to the top as
+the parameter ``CFG``. The request, ack and fill structs are the type parameters ``req_t``,
+``ack_t`` and ``fill_t``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Default
+     - Meaning
+   * - ``instruments``
+     - 1,024
+     - Instruments served, numbered from 0. At most 1,024.
+   * - ``request_depth``
+     - 16
+     - Requests that can be in the gate at once, each counted from its input handshake until
+       it leaves the request port, its reject is written or it is converted by the kill
+   * - ``ack_depth``
+     - 16
+     - Entries of the ack FIFO beyond those of the requests. The ack FIFO holds
+       ``request_depth`` + ``ack_depth`` entries.
+   * - ``fill_depth``
+     - 16
+     - Entries of the fill FIFO
+
+Gate reset and initialization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst_ni`` is an asynchronous active-low reset, and its release is synchronized inside the gate
+by two flops. There is one clock domain, so there is no partial reset. After the release, the
+gate runs an initialization sweep that writes every limit row and every state row to zero in
+parallel. The sweep takes ``instruments`` cycles.
+
+Counting the first cycle after the rising edge of ``rst_ni`` as cycle 0:
+
+* While ``rst_ni`` is low, every ready and valid output of the gate is low.
+* No AXI ready is high before cycle 2. ``s_axi_arready`` is high from cycle 2 while no read is
+  waiting. ``s_axi_awready`` and ``s_axi_wready`` rise together for one cycle, the cycle after
+  the one in which ``s_axi_awvalid`` and ``s_axi_wvalid`` are both high, so a write held valid
+  through reset is accepted in cycle 3. Reads return normally during the sweep. A command
+  written before the sweep has ended gets SLVERR and does nothing (`Gate commands`_).
+* ``req_ready_o``, ``ack_ready_o`` and ``fill_ready_o`` stay low until the sweep has ended, and
+  STATUS bit 0 reads 1 from then on. A beat held valid through the sweep is accepted in the
+  first cycle in which its ready is high.
+* ``req_valid_o``, ``ack_valid_o`` and ``fill_valid_o`` stay low until the sweep has ended.
+
+A reset leaves the gate as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - State
+     - After reset
+   * - Limit rows
+     - All zero, so every instrument is disabled
+   * - Positions and sides
+     - 0, no side live or in flight
+   * - Open notional G, credit limit
+     - 0
+   * - Tokens, refill, burst
+     - 0
+   * - CONTROL, staging registers, QUERY and the query results
+     - 0
+   * - STATUS query done
+     - 0
+   * - Counters
+     - 0
+
+The gate therefore fails closed. Until you write an instrument's limit record, every new and
+replace for it is rejected as DISABLED, and until you set the credit limit and the bucket, every
+new and replace that passes the earlier checks fails CREDIT or RATE. Cancels pass from the end
+of the sweep on.
+
+A reset of the gate alone forgets every order and position while orders may still rest at the
+exchange. Requests that are in the gate when the reset comes are lost without an answer, so the
+source must treat a reset of the gate as the loss of every answer it still waits for. Reset the
+source together with the gate, or let it cancel by slot. After the reset, acks of earlier
+requests pass as acks with nothing in flight (ACK_IDLE), cancels pass because they are checked
+only for MALFORMED and IN_FLIGHT, and new and replace requests fail DISABLED until software has
+written the limits again. Software reloads the positions with POSITION_LOAD.
+
+A reset of the source alone leaves the gate's sides live or in flight. A new for a live side
+fails LIVE and every request for a side in flight fails IN_FLIGHT until order entry's acks
+return or software resets those sides with RESET (`Gate commands`_).
+
+Gate ports
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 10 52
+
+   * - Port
+     - Width
+     - Direction
+     - Function
+   * - ``clk``
+     - 1
+     - in
+     - Clock, 575 MHz
+   * - ``rst_ni``
+     - 1
+     - in
+     - Asynchronous reset, active low
+   * - ``req_valid_i``, ``req_ready_o``, ``req_i``
+     - 128
+     - in
+     - Requests from the source (`Request record`_)
+   * - ``req_valid_o``, ``req_ready_i``, ``req_o``
+     - 128
+     - out
+     - Forwarded requests to order entry, unchanged
+   * - ``ack_valid_i``, ``ack_ready_o``, ``ack_i``
+     - 64
+     - in
+     - Acks from order entry (`Ack record`_)
+   * - ``ack_valid_o``, ``ack_ready_i``, ``ack_o``
+     - 64
+     - out
+     - Acks to the source, unchanged, merged with the gate's rejects (`Reject ack`_)
+   * - ``fill_valid_i``, ``fill_ready_o``, ``fill_i``
+     - 64
+     - in
+     - Fills from order entry (`Fill record`_)
+   * - ``fill_valid_o``, ``fill_ready_i``, ``fill_o``
+     - 64
+     - out
+     - Fills to the source, unchanged
+   * - ``kill_i``
+     - 1
+     - in
+     - Kill, synchronous to ``clk`` and level sensitive, ORed with CONTROL bit 0
+       (`Gate kill`_)
+   * - ``s_axi_*``
+     - 32
+     - slave
+     - AXI4-Lite configuration port, 12-bit byte address (`Gate registers`_)
+
+All six streams use valid and ready. A transfer (handshake) happens in a cycle in which valid
+and ready are both high at the rising edge that ends it. The gate raises an output valid only
+with a complete beat and holds valid and the data stable until the handshake. It never
+withdraws a beat, and it never drops, merges or reorders the beats of a stream, whatever the
+output readies do. A source must likewise hold an input's valid and data stable until the
+handshake.
+
+Gate records
+~~~~~~~~~~~~
+
+The gate's records are the quote engine's request record (`Request record`_), ack record
+(`Ack record`_) and fill record (`Fill record`_), bit for bit. Forwarded requests, acks and
+fills leave exactly as they arrived, reserved bits, generation and sequence number included.
+The gate reads only the fields below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 14 62
+
+   * - Record
+     - Bits
+     - Field
+     - Use in the gate
+   * - request
+     - 127:126
+     - kind
+     - 1 new, 2 replace, 3 cancel. Kind 0 is malformed.
+   * - request
+     - 125
+     - side
+     - 0 bid, 1 ask
+   * - request
+     - 124:114
+     - slot
+     - Must equal 2 * instrument + side
+   * - request
+     - 113:104
+     - instrument
+     - Row of the limits and state
+   * - request
+     - 63:32
+     - price
+     - p below, unsigned (new and replace)
+   * - request
+     - 31:0
+     - quantity
+     - q below, unsigned (new and replace)
+   * - ack
+     - 31:21
+     - slot
+     - Must equal 2 * instrument + side
+   * - ack
+     - 20:11
+     - instrument
+     - Row of the state
+   * - ack
+     - 10
+     - side
+     - Side whose request is answered
+   * - ack
+     - 9:8
+     - status
+     - 0 accepted, 1 reject (unknown order), 2 reject (other), 3 handled as 2
+   * - fill
+     - 42:33
+     - instrument
+     - Row of the state
+   * - fill
+     - 32
+     - side
+     - Side whose orders the fill reduces
+   * - fill
+     - 31:0
+     - quantity
+     - d below, signed change of the position
+
+Reject ack
+^^^^^^^^^^
+
+A request that fails a check is not forwarded. The gate answers it on ``ack_o`` with a reject,
+an ack record filled as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Bits
+     - Field
+     - Value
+   * - 63:32
+     - reserved
+     - 0
+   * - 31:21
+     - slot
+     - The request's slot, as received
+   * - 20:11
+     - instrument
+     - The request's instrument, as received
+   * - 10
+     - side
+     - The request's side, as received
+   * - 9:8
+     - status
+     - 2, reject (other)
+   * - 7:0
+     - reason
+     - Reason code, 1 to 13 (`Checks and reasons`_)
+
+Order entry's acks carry 0 in bits 7:0, so a nonzero value there marks a reject of the gate.
+The quote engine ignores the field and takes the reject as a reject (other). Every request gets
+exactly one answer, its own reject or order entry's ack of the forwarded request, except that a
+reset of the gate loses the answers of requests inside it.
+
+Orders and sides
+~~~~~~~~~~~~~~~~
+
+An order is named by its side index, slot = 2 * instrument + side, as in the quote engine. A
+side holds at most one live order and has at most one request in flight. Records that break
+the rules below are malformed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Record
+     - Malformed when
+     - Outcome
+   * - request
+     - Kind 0, slot not equal to 2 * instrument + side, or instrument at or above
+       ``instruments``
+     - Rejected with reason MALFORMED
+   * - ack
+     - Slot not equal to 2 * instrument + side, or instrument at or above ``instruments``
+     - Passed unchanged and counted (ACKS, ACK_MALFORMED), no state change
+   * - fill
+     - Instrument at or above ``instruments``
+     - Passed unchanged and counted (FILLS, FILL_MALFORMED), no state change
+
+The status of an ack never makes it malformed, and the sign of a fill's quantity is not
+checked against its side.
+
+Checks and reasons
+~~~~~~~~~~~~~~~~~~
+
+A new or replace is checked against reasons 1 to 13, a cancel against reasons 1 and 2 only. The
+reported reason is the first that fails, and a request with no failing reason passes and is
+forwarded. A rejected request changes no state, takes no token and adds nothing to the open
+notional. Below, p and q are the request's price and quantity, n = p * q is their exact product,
+and the state and limit row are those of the request's instrument as the request sees them
+(`Processing order`_). The other side is the opposite side of the same instrument.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 14 14 66
+
+   * - Code
+     - Reason
+     - Applies to
+     - Fails when
+   * - 1
+     - MALFORMED
+     - all
+     - The request is malformed (`Orders and sides`_)
+   * - 2
+     - IN_FLIGHT
+     - all
+     - The side's flight is not NONE
+   * - 3
+     - LIVE
+     - new
+     - The side is live
+   * - 4
+     - KILL
+     - new, replace
+     - The kill is seen in the request's commit cycle (`Gate kill`_)
+   * - 5
+     - DISABLED
+     - new, replace
+     - The limit row is not enabled
+   * - 6
+     - QUANTITY
+     - new, replace
+     - q = 0 or q > max_quantity
+   * - 7
+     - PRICE
+     - new, replace
+     - p = 0, or a bid with p > reference + collar, or an ask with p < reference - collar
+   * - 8
+     - NOTIONAL
+     - new, replace
+     - n > max_notional, or n >= 2^48 whatever the limit
+   * - 9
+     - SELF_CROSS
+     - new, replace
+     - The row's self_cross is set, and a bid has p >= Lp of the other side while that side is
+       live, or p >= Fp of the other side while its flight is NEW or REPLACE. For an ask, p <=
+       Lp of the other side while it is live, or p <= Fp while its flight is NEW or REPLACE.
+   * - 10
+     - LONG
+     - bid new, replace
+     - P + O + q > long_limit, with O of the bid side
+   * - 11
+     - SHORT
+     - ask new, replace
+     - O + q - P > short_limit, with O of the ask side
+   * - 12
+     - CREDIT
+     - new, replace
+     - G_seen + n > credit_limit (`Open notional`_)
+   * - 13
+     - RATE
+     - new, replace
+     - T < 0x10000, less than one token (`Rate bucket`_)
+
+Every sum and compare is exact, on signed values where P takes part. reference + collar is a
+33-bit sum, and reference - collar may be negative, in which case an ask has no lower bound.
+A new or replace that passes takes one token. Cancels take none and are never checked for
+RATE.
+
+LIVE applies to a new only, so a replace of a side that the gate does not hold live is checked
+like a new and forwarded, and order entry answers it. No limit, no kill and no part of the
+gate's view of the side stops a cancel. A cancel of an order that the gate counts as gone is
+forwarded, and order entry answers it. LONG applies to bids and SHORT to asks only, so a
+request that reduces a breached position is never trapped by the limit it breaches.
+
+State and its updates
+~~~~~~~~~~~~~~~~~~~~~
+
+Each instrument's state row holds its position and the state of both sides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - P (position)
+     - 48
+     - Signed position, saturating at -2^47 and 2^47 - 1
+   * - live
+     - 1
+     - The side holds a live order at order entry
+   * - flight
+     - 2
+     - Request in flight: 0 NONE, 1 NEW, 2 REPLACE, 3 CANCEL
+   * - L (live quantity)
+     - 32
+     - Remaining quantity of the live order
+   * - Lp (live price)
+     - 32
+     - Price of the live order
+   * - O (open quantity)
+     - 33
+     - L plus the quantity of a new or replace in flight
+   * - Fp (flight price)
+     - 32
+     - Price of the new or replace in flight
+
+The quantity in flight is F = O - L. A replace in flight counts both the old order and the new
+one until its ack, because the gate cannot know which of the two the exchange fills first. The
+following hold after every event: O >= L, O = L unless flight is NEW or REPLACE, and L = 0
+when the side is not live.
+
+The limit row holds enabled (1 bit), self_cross (1 bit), max_quantity (32), max_notional (48),
+reference (32), collar (32), long_limit (32) and short_limit (32), all unsigned.
+
+Every event changes only side s of its instrument and the position, as follows. Fields that a
+row does not name keep their values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Update
+   * - new passes
+     - O = O + q, flight NEW, Fp = p
+   * - replace passes
+     - O = O + q, flight REPLACE, Fp = p
+   * - cancel passes
+     - flight CANCEL
+   * - request rejected
+     - None
+   * - ack status 0, flight NEW
+     - live, L = O, Lp = Fp, flight NONE
+   * - ack status 0, flight REPLACE
+     - live, L = O - L, then O = L, Lp = Fp, flight NONE
+   * - ack status 0, flight CANCEL
+     - not live, L = 0, O = 0, flight NONE
+   * - ack status 1, flight NEW
+     - O = L, flight NONE
+   * - ack status 1, flight REPLACE or CANCEL
+     - not live, L = 0, O = 0, flight NONE
+   * - ack status 2 or 3, flight not NONE
+     - O = L, flight NONE
+   * - ack, flight NONE
+     - None, counted as ACK_IDLE
+   * - kill conversion
+     - O = L, flight NONE, as an ack of status 2
+   * - fill of d, a = \|d\|
+     - L = max(L - a, 0), O = max(O - a, 0), P = P + d saturated. The unmatched quantity
+       max(a - O, 0), with O before the fill, is added to UNMATCHED.
+   * - RESET command
+     - not live, flight NONE, L = O = Lp = Fp = 0. P is kept.
+   * - POSITION_LOAD command
+     - P = the 48-bit value
+   * - malformed ack or fill
+     - None
+
+A fill reduces the live order first and then the one in flight, which is what the two clamps
+give. A fill that takes the position past -2^47 or 2^47 - 1 leaves it at that bound. A fill
+never clears the live flag. L is the gate's count of what remains, and only an ack ends an
+order.
+
+Report order
+~~~~~~~~~~~~
+
+The updates above are exact only if the gate sees each side's acks and fills in the order in
+which the exchange reported them. A fill of the old order of a replace that is applied after
+the replace's ack would be taken from the new order, and the exposure would be undercounted.
+Order entry must therefore offer a report (an ack or a fill) of a side only after every earlier
+report of that side has been taken, that is, has handshaked on ``ack_i`` or ``fill_i``. Reports
+of different sides may come in any order. The gate processes reports in handshake order, so
+the two streams act as one ordered report stream for each side.
+
+A fill can come before the ack of the order it fills, when the exchange filled a new order at
+once. The updates cover this case, because the ack of the new then makes live only what
+remains (L = O).
+
+Processing order
+~~~~~~~~~~~~~~~~
+
+Processing order is part of the specification, because the checks depend on it. A reference
+model reproduces it from the port handshakes alone. The handshake cycle h of an event is:
+
+* for a request, an ack or a fill, the cycle of its input handshake,
+* for a command, the cycle e in which the pipeline takes it, which is the cycle before
+  ``s_axi_bvalid`` first rises for its write (`Gate commands`_),
+* for a kill conversion, the cycle in which the request FIFO head is converted (`Gate kill`_).
+
+Events are issued by these rules:
+
+1. An event is pending from cycle h+1.
+2. Pending events are ordered by h. Events with the same h are ordered kill conversion, ack,
+   fill, command, request.
+3. In each cycle c, the first pending event is issued, unless its instrument field equals that
+   of the event issued in cycle c-1. In that case nothing is issued in c, and no younger event
+   passes it (the interlock).
+4. At most one event is issued a cycle, and in every other case a pending event is issued.
+
+The interlock compares the 10-bit instrument fields whatever the kinds of the two events,
+malformed events included. A kill conversion carries the instrument of its request, and
+commands that name no instrument (CREDIT_LO, REFILL, BURST, TOKENS) carry instrument 0. With no
+queueing, an event that handshakes in h is issued in h+1.
+
+An event issued in cycle i passes these steps, and the gate's outputs follow from them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - i+1
+     - Limit and state rows read
+   * - i+2
+     - Stateless checks against the limit row
+   * - i+3
+     - Commit A, forwarding from the events issued just before
+   * - i+4
+     - Commit B: the kill is sampled, the decision and reason are made, G and the tokens are
+       updated
+   * - i+5
+     - State written, counters moved, query results loaded, output FIFO written at the end of
+       the cycle
+
+A request issued in cycle i sees:
+
+* the position and sides left by every event issued before i,
+* the limit row of the last LIMIT_WRITE command issued before i, and the credit limit of the
+  last CREDIT_LO command issued before i,
+* the open notional G_seen(i) (`Open notional`_),
+* the token count T(i) (`Rate bucket`_),
+* kill_seen in cycle i+4 (`Gate kill`_).
+
+Open notional
+~~~~~~~~~~~~~
+
+The open notional G is the sum over all sides of Lp * L + Fp * (O - L), in price increments
+times quantity units. It is held exactly in 60 bits and never saturates. Because no order of
+2^48 or more passes, G stays below 2^60.
+
+A new or replace that passes adds n to G in its commit cycle, and every request issued after it
+sees the add. Every other update that changes a side's term Lp * L + Fp * (O - L) is a release,
+and it lowers G by the term before the update minus the term after it. A release is never
+negative. The ack of a replace releases Lp * L of the old order, the ack of a new releases
+nothing, and a RESET command or the ack of a cancel releases the whole term. A release takes
+effect after its multiplier, R = 6 issue cycles later. The open notional that a request issued
+in cycle j sees is therefore::
+
+   G_seen(j) = (sum of n over the requests that passed and were issued before j)
+             - (sum of the releases of the events issued in cycles up to j - 6)
+
+A release by an event issued in cycle i is seen by the requests issued in i+6 or later and by
+none issued earlier. G_seen is never below the exact G, so a request can fail CREDIT in the 6
+cycles after a release that would have let it pass, and never the other way round.
+
+OPEN_NOTIONAL_LO and OPEN_NOTIONAL_HI show the G register. Read LO first, because its read
+latches bits 59:32 into HI. Which recent events a read sees during traffic is free, so read G
+when the gate is idle.
+
+Rate bucket
+~~~~~~~~~~~
+
+One token bucket limits the new and replace requests of all instruments. The token count T is
+32 bits in 1/65,536 token (16.16), the refill is 17 bits in 1/65,536 token a cycle, and the
+burst is 16 bits in whole tokens. The bucket is defined in issue cycles, and it runs every cycle
+whether or not an event is issued::
+
+   T(c+1) = min(T(c) - take(c) + refill(c), burst(c) * 2^16)
+
+where take(c) is 0x10000 when a request issued in cycle c passes and 0 otherwise, and the
+arithmetic is exact. A new or replace issued in cycle c fails RATE when T(c) < 0x10000.
+
+* A TOKENS command issued in cycle c sets T(c+1) to its value instead.
+* A REFILL or BURST command issued in cycle c changes the refill or burst from cycle c+1, so
+  T(c+1) still uses the old value.
+* After reset T, the refill and the burst are 0, so no new or replace passes until you program
+  them. With a burst of 0 none ever passes.
+
+A refill above 0x10000 fills no faster than one token a cycle is spent, because at most one
+request is issued a cycle. A read of TOKENS in cycle c returns T(c-4).
+
+Credits and FIFOs
+~~~~~~~~~~~~~~~~~
+
+Each output has a FIFO followed by an output register that drives the port. An input stream
+takes a beat only when the output FIFOs that its event may write have room for it, reserved at
+the handshake as credit. After the handshake nothing but older events and the interlock can
+delay an event, so no output stall reorders events.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Event
+     - Takes at its handshake
+     - Returned when
+   * - request
+     - One request credit and one ack credit
+     - The request credit when the request leaves the request port, its reject is written or
+       it is converted. The ack credit when the request leaves the request port, or, when its
+       reject (or its conversion's reject) is written, when that reject leaves the ack port.
+   * - ack
+     - One ack credit
+     - It leaves the ack port
+   * - fill
+     - One fill credit
+     - It leaves the fill port
+   * - command, kill conversion
+     - Nothing
+     - A conversion uses the credits its request holds
+
+An input's ready is low while its stream lacks credit, and the request stream needs both of its
+credits. At most ``request_depth`` requests are in the gate at once. The ack FIFO holds
+``request_depth`` + ``ack_depth`` entries, so every request that the request FIFO can hold has
+room for its reject, and a stalled request port never stops acks or fills.
+
+* With ``req_ready_i`` low, the beat on ``req_o`` keeps valid and its data, passed requests wait
+  in the request FIFO, and ``req_ready_o`` falls once ``request_depth`` requests are in the
+  gate. Acks, fills and rejects go on.
+* With ``ack_ready_i`` low, acks and rejects wait in the ack FIFO in issue order, and
+  ``ack_ready_o`` and ``req_ready_o`` fall when the ack credit is used up. Fills go on.
+* With ``fill_ready_i`` low, fills wait in the fill FIFO, and ``fill_ready_o`` falls once
+  ``fill_depth`` fills are held. Requests and acks go on.
+
+Nothing is dropped when an output stalls. Each output stream keeps the order of its input
+stream, and a reject enters the ack stream in issue order among order entry's acks.
+
+Gate latency
+~~~~~~~~~~~~
+
+With an event's handshake in cycle h, no event pending before it and the output port ready, the
+event is issued in h+1, its output FIFO is written at the end of h+6, the output register is
+loaded in h+7, and the first beat is valid in h+8. This holds for a forwarded request, a reject,
+an ack and a fill. The specification's target is 10 cycles.
+
+The gate sustains one event a cycle over requests, acks and fills when the traffic is spread
+over the instruments. With all traffic on one instrument, the interlock allows one event every
+two cycles.
+
+Gate kill
+~~~~~~~~~
+
+The kill is the OR of ``kill_i`` and CONTROL bit 0, registered once::
+
+   kill_seen(c) = kill_i(c-1) OR CONTROL.KILL(c-1)
+
+CONTROL bit 0 takes a written value in the cycle after the write handshake. So ``kill_i`` high in
+cycle k gives kill_seen from k+1, and a kill write handshaked in cycle w gives kill_seen from
+w+2. STATUS bit 1 shows kill_seen.
+
+A new or replace issued in cycle i fails KILL when kill_seen(i+4) is high. Cancels are never
+stopped by the kill.
+
+The request FIFO feeds an output register that drives ``req_valid_o`` and ``req_o``. A passed
+request is written at the end of cycle i+5 and is in the FIFO from i+6. In every cycle c:
+
+1. If the output register is valid and ``req_ready_i`` is high, its beat leaves.
+2. At most one of the following acts on the FIFO head:
+
+   a. If kill_seen(c) is high, the head is a new or replace, and the gate's one-entry
+      conversion buffer is empty at the start of c, the head is removed and converted. Cycle c
+      is the conversion's handshake cycle. The buffer holds a conversion from its handshake
+      until it is issued, so it is empty at the start of c when every earlier conversion was
+      issued before c.
+   b. Otherwise, if kill_seen(c) is low or the head is a cancel, and the output register is
+      empty or its beat leaves in c, the head is loaded into the output register and offered
+      from c+1.
+   c. Otherwise the head stays.
+
+A converted request becomes a kill conversion event. It is issued in order like any other
+event, makes the update of an ack with status 2 (O = L, flight NONE), which releases its
+quantity and notional, and leaves on ``ack_o`` as a reject with reason KILL, using the ack
+credit that the request already holds. It is counted under REJECT_KILL. Cancels in the FIFO are
+sent.
+
+With ``kill_i`` rising in cycle k, no new or replace is loaded into the output register from k+1
+on, so every beat offered from k+2 on is a cancel or the beat that was already offered. With a
+kill write handshaked in w, the same holds from w+3. A beat already offered keeps valid and may
+still leave, because the port never withdraws a beat. The specification's target is that from
+4 cycles after the kill write's handshake or the rise of ``kill_i``, no new or replace beat is
+offered and at most the one already offered leaves.
+
+When kill_seen falls, the head is loaded again and new requests can pass. The gate never issues
+requests of its own. Cancelling the live orders is the job of the source, whose cancels the gate
+passes.
+
+Gate registers
+~~~~~~~~~~~~~~
+
+The AXI4-Lite slave runs on ``clk`` with 32-bit data and a 12-bit byte address. Use
+word-aligned addresses. ``s_axi_awprot``, ``s_axi_arprot`` and ``s_axi_wstrb`` are ignored, so
+every write writes the whole word. The slave takes one write at a time, with the address and
+data accepted together in one cycle, and one read at a time. A read's data is valid no earlier
+than the cycle after its address handshake. Registers of the gate:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 8 50
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Function
+   * - 0x000
+     - CONTROL
+     - R/W
+     - 0
+     - Bit 0: kill. Bit 1: write 1 to clear the counters, reads 0.
+   * - 0x004
+     - STATUS
+     - R
+     - 0
+     - Bit 0: initialization done. Bit 1: kill seen. Bit 2: query done.
+   * - 0x008
+     - SIZE
+     - R
+     - ``instruments``
+     - Bits 15:0: ``instruments``
+   * - 0x010
+     - LIMIT_FLAGS
+     - R/W
+     - 0
+     - Staged limit record. Bit 0: enabled. Bit 1: self_cross.
+   * - 0x014
+     - LIMIT_MAX_QUANTITY
+     - R/W
+     - 0
+     - Staged max_quantity
+   * - 0x018
+     - LIMIT_MAX_NOTIONAL_LO
+     - R/W
+     - 0
+     - Staged max_notional, bits 31:0
+   * - 0x01C
+     - LIMIT_MAX_NOTIONAL_HI
+     - R/W
+     - 0
+     - Bits 15:0: staged max_notional, bits 47:32
+   * - 0x020
+     - LIMIT_REFERENCE
+     - R/W
+     - 0
+     - Staged reference price
+   * - 0x024
+     - LIMIT_COLLAR
+     - R/W
+     - 0
+     - Staged collar
+   * - 0x028
+     - LIMIT_LONG
+     - R/W
+     - 0
+     - Staged long_limit
+   * - 0x02C
+     - LIMIT_SHORT
+     - R/W
+     - 0
+     - Staged short_limit
+   * - 0x030
+     - LIMIT_WRITE
+     - W
+     -
+     - Bits 9:0: instrument. Writes the staged record as its limit row (command).
+   * - 0x040
+     - POSITION_LO
+     - R/W
+     - 0
+     - Position to load, bits 31:0
+   * - 0x044
+     - POSITION_HI
+     - R/W
+     - 0
+     - Bits 15:0: position to load, bits 47:32
+   * - 0x048
+     - POSITION_LOAD
+     - W
+     -
+     - Bits 9:0: instrument. Loads the position (command).
+   * - 0x04C
+     - RESET
+     - W
+     -
+     - Bits 9:0: instrument. Bit 16: side. Resets that side (command).
+   * - 0x050
+     - QUERY
+     - R/W
+     - 0
+     - Bits 9:0: instrument whose row to read (command). Reads the last queried instrument.
+   * - 0x060
+     - QUERY_POSITION_LO
+     - R
+     - 0
+     - Queried P, bits 31:0
+   * - 0x064
+     - QUERY_POSITION_HI
+     - R
+     - 0
+     - Bits 15:0: queried P, bits 47:32
+   * - 0x068 + 4 k
+     - QUERY bid words
+     - R
+     - 0
+     - Queried bid side, word k of the side table below
+   * - 0x080 + 4 k
+     - QUERY ask words
+     - R
+     - 0
+     - Queried ask side, word k of the side table below
+   * - 0x0A0
+     - CREDIT_LO
+     - R/W
+     - 0
+     - Credit limit, bits 31:0. A write sets the credit limit (command).
+   * - 0x0A4
+     - CREDIT_HI
+     - R/W
+     - 0
+     - Bits 27:0: credit limit, bits 59:32, staged for the next CREDIT_LO write
+   * - 0x0A8
+     - OPEN_NOTIONAL_LO
+     - R
+     - 0
+     - G, bits 31:0. A read latches bits 59:32 into OPEN_NOTIONAL_HI.
+   * - 0x0AC
+     - OPEN_NOTIONAL_HI
+     - R
+     - 0
+     - Bits 27:0: G, bits 59:32, as latched by the last read of OPEN_NOTIONAL_LO
+   * - 0x0B0
+     - REFILL
+     - R/W
+     - 0
+     - Bits 16:0: refill in 1/65,536 token a cycle (command)
+   * - 0x0B4
+     - BURST
+     - R/W
+     - 0
+     - Bits 15:0: burst in tokens (command)
+   * - 0x0B8
+     - TOKENS
+     - R/W
+     - 0
+     - T in 1/65,536 token. A read returns T four cycles old, and a write sets T (command).
+   * - 0x100 + 4 i
+     - counter i
+     - R
+     - 0
+     - Counters (`Gate counters`_)
+
+Each side of a query result has six words, in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - k
+     - Word
+     - Contents
+   * - 0
+     - FLAGS
+     - Bit 0: live. Bits 5:4: flight.
+   * - 1
+     - LIVE_QTY
+     - L
+   * - 2
+     - LIVE_PRICE
+     - Lp
+   * - 3
+     - OPEN_QTY_LO
+     - O, bits 31:0
+   * - 4
+     - OPEN_QTY_HI
+     - Bit 0: O, bit 32
+   * - 5
+     - FLIGHT_PRICE
+     - Fp
+
+Every other address is unmapped: a read returns 0 and a write does nothing, both with OKAY. A
+write to a read-only register does nothing and gets OKAY. Bits above a register's fields read as
+0 and are ignored when written. The query results read 0 until the first query completes.
+
+A write of CONTROL always writes the kill bit, so set bit 0 together with bit 1 if you clear the
+counters while the kill is to stay on.
+
+Gate commands
+~~~~~~~~~~~~~
+
+A write of LIMIT_WRITE, POSITION_LOAD, RESET, QUERY, CREDIT_LO, REFILL, BURST or TOKENS is a
+command. A write of CONTROL, of a staging register or of CREDIT_HI is not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Register
+     - Command
+   * - LIMIT_WRITE
+     - The instrument's limit row becomes the staged record (LIMIT_FLAGS to LIMIT_SHORT). It
+       governs every event issued after the command.
+   * - POSITION_LOAD
+     - The instrument's P becomes {POSITION_HI[15:0], POSITION_LO}, a signed 48-bit value.
+   * - RESET
+     - The side named by bit 16 of the instrument is reset (`State and its updates`_), and its
+       term of G is released. Reset an instrument with two writes, one for each side.
+   * - QUERY
+     - Clears STATUS bit 2 at the write handshake. In cycle i+5 of the command, the instrument's
+       row, after every event issued before it, is copied into the query result registers, and
+       STATUS bit 2 is set.
+   * - CREDIT_LO
+     - The credit limit becomes {CREDIT_HI[27:0], written value}. It governs every request
+       issued after the command.
+   * - REFILL, BURST
+     - Set the refill or the burst (`Rate bucket`_).
+   * - TOKENS
+     - Sets T (`Rate bucket`_).
+
+A command is offered to the pipeline from the cycle after its write handshake. The pipeline's
+one-entry command buffer takes it in cycle e, as soon as the buffer is free, and that is the
+command's handshake cycle in `Processing order`_. ``s_axi_bvalid`` rises in e+1 with OKAY. A
+request that handshakes in the cycle in which ``s_axi_bvalid`` rises, or later, is therefore
+issued after the command, and so is one that handshakes in e. Note that the write response of a
+query comes before its result, so poll STATUS bit 2 before you read the results.
+
+A command gets SLVERR and does nothing when it is written before initialization has ended, or
+when LIMIT_WRITE, POSITION_LOAD, RESET or QUERY names an instrument at or above
+``instruments``. Its ``s_axi_bvalid`` rises in the cycle after the write handshake. Commands take
+the instrument from bits 9:0 alone, so with 1,024 instruments every number is valid.
+
+Gate counters
+~~~~~~~~~~~~~
+
+Counters are 32 bits wide and wrap. Counter i sits at 0x100 + 4 i. An event moves its counters
+at the end of its cycle i+5. Writing 1 to CONTROL bit 1 sets every counter to 0 at the end of the
+write's handshake cycle, and events that move counters in that cycle are lost to them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - i
+     - Name
+     - Counts
+   * - 0
+     - PASSED_NEW
+     - New requests that passed
+   * - 1
+     - PASSED_REPLACE
+     - Replace requests that passed
+   * - 2
+     - PASSED_CANCEL
+     - Cancel requests that passed
+   * - 3
+     - ACKS
+     - Acks taken from order entry, malformed ones and those with nothing in flight included
+   * - 4
+     - FILLS
+     - Fills taken from order entry, malformed ones included
+   * - 5 to 17
+     - REJECT_MALFORMED to REJECT_RATE
+     - Rejects with reason r at counter 4 + r, in the order of `Checks and reasons`_. Kill
+       conversions count under REJECT_KILL (counter 8).
+   * - 18
+     - ACK_IDLE
+     - Acks, not malformed, whose side had nothing in flight
+   * - 19
+     - ACK_MALFORMED
+     - Malformed acks
+   * - 20
+     - FILL_MALFORMED
+     - Malformed fills
+   * - 21
+     - UNMATCHED
+     - Fill quantity beyond the open quantity of its side
+
+A request that passes and is later converted by the kill is counted once under PASSED_NEW or
+PASSED_REPLACE and once under REJECT_KILL.
+
+Where gate operations meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gate processes events in issue order (`Processing order`_), and the result is that of
+processing them one at a time in that order, with G and the bucket as defined by issue cycle.
+The table names the cases where operations meet on one resource.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - A request and an ack or fill of its side handshaked in one cycle
+     - The ack or fill is issued first, and the request sees its effect. A new handshaked
+       with the ack that makes its side live fails LIVE.
+   * - An ack and a fill of one instrument handshaked in one cycle
+     - The ack is issued first. Under `Report order`_ the two belong to different sides.
+   * - A command and a request handshaked in one cycle (command handshake e)
+     - The command is issued first. A request handshaked before e is issued before it.
+   * - A LIMIT_WRITE and a request
+     - Every request that handshakes in e or later, and so every one that handshakes once the
+       write response is valid, is checked against the new row. Earlier ones see the old row.
+   * - A CREDIT_LO, REFILL, BURST or TOKENS write and a request
+     - As for a limit write, with the bucket's cycle rules in `Rate bucket`_. These commands
+       carry instrument 0 and take part in the interlock with events of instrument 0.
+   * - A kill conversion and an input handshake in one cycle
+     - The conversion is issued first.
+   * - The kill and a stalled request port
+     - The beat already offered keeps valid and leaves when ``req_ready_i`` rises. Every other
+       new or replace reaching the FIFO head while the kill is seen is converted, one at a
+       time as the conversion buffer frees, and cancels are sent in FIFO order.
+   * - The kill and a request in the pipeline
+     - Decided by kill_seen in the request's cycle i+4. A request that passed earlier is
+       converted at the FIFO head if the kill is still seen when it gets there.
+   * - Two events of one instrument back to back
+     - The second is issued one cycle after the first at the earliest and sees every effect of
+       it, G releases as given in `Open notional`_.
+   * - A release and a request within 6 issue cycles
+     - The request sees G before the release.
+   * - A POSITION_LOAD and a fill of one instrument
+     - In issue order. A fill issued before the load is overwritten, and one issued after adds
+       to the loaded value.
+   * - A RESET of a side and a later ack of its request
+     - The ack finds nothing in flight and passes as ACK_IDLE.
+   * - A QUERY and events of its instrument
+     - The result holds every event issued before the query and none after.
+   * - A counter clear and an event in one cycle
+     - The event is lost to the counters.
+   * - Reads of counters, STATUS, G and TOKENS during traffic
+     - Which of the recent events a read sees is free. Read them when the gate is idle.
+
+Gate limits
+~~~~~~~~~~~
+
+* The gate serves at most 1,024 instruments, numbered by the 10-bit instrument field.
+* G is exact up to 2^60 - 1, which no sequence of passing orders can reach. The position
+  saturates at -2^47 and 2^47 - 1.
+* A request can fail CREDIT during the 6 issue cycles after a release that would let it pass.
+* The updates are exact only while order entry keeps `Report order`_.
+* One instrument takes at most one event every two cycles.
+* The kill stops new orders but cancels nothing. The source must cancel its live orders.
+* A reset of the gate loses the answers of the requests inside it and every order and
+  position. Software must write limits and positions again.
