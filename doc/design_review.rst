@@ -310,3 +310,77 @@ judges the records and registers by the builder's reference model.
        messages, and the write response of a command waits until it has entered the pipeline.
        The FIFO proof covers both cases.
      - ``book_review_b5``
+
+Pre-trade risk gate
+-------------------
+
+The gate's plan was reviewed in the same way, by one reviewer with only the requirements and
+the plan, before its RTL was written. The plan contains each fix below, and so does the
+chapter "Pre-trade risk gate" of the interface specification. Each case has a directed test in the gate's
+top-level list (``make test-risk``) that reproduces it at the ports and judges every output beat
+and read-back by the gate's reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - G1
+     - Long limit 20 and a live bid of 10 at 100 (L 10, O 10). A replace of 10 at 101 passes
+       (O 20). At the exchange 4 of the old order trade, then the replace rests with 10. The gate
+       takes the ack first (L 10, O 10) and the fill after it (L 6, O 6, position 4), so it
+       counts 10 where the worst case is 14, and the next replace of 10 passes at a true worst
+       case of 24.
+     - high
+     - Order entry offers a report of a side only after every earlier report of that side has
+       been taken, so acks and fills of one side arrive in exchange order, and the gate
+       processes them in handshake order. The updates are then exact. The testbench's
+       order-entry model keeps that order.
+     - ``risk_review_g1_fill_before_ack``, ``risk_review_g1_fill_after_ack``
+   * - G2
+     - Fills bring the gate's L of a side to 0 while 4 lots still rest at the exchange, or the
+       gate alone was reset, or an instrument reset command ran. The source's cancel is
+       refused as unknown and never forwarded, so the order stays at the exchange, unseen by
+       both blocks, even through a kill.
+     - high
+     - A cancel is checked only for MALFORMED and IN_FLIGHT, so nothing in the gate's view of
+       a side stops it. A live flag that only acks set and clear replaces the test of L = 0,
+       and a replace of a side that the gate does not hold live is checked like a new and
+       forwarded.
+     - ``risk_review_g2_cancel_after_fills``, ``risk_review_g2_cancel_after_gate_reset``,
+       ``risk_review_g2_cancel_after_instrument_reset``
+   * - G3
+     - The long limit is lowered from 100 to 50 with a position of 80 and a bid of 10 open. The
+       source goes reduce-only and sends an ask of 20. A long check applied to every request
+       computes 80 + 10 = 90 > 50 and rejects the ask every time, so the gate traps the
+       breached position.
+     - high
+     - LONG applies to bid new and replace requests only, and SHORT to asks only. The proofs
+       are stated for each side.
+     - ``risk_review_g3_reduce_only_ask``
+   * - G4
+     - A bid of 10 at 100 is live and G is 1,000. A new of 10 at 105 for the same side passes
+       (O 20, G 2,050), and its ack sets L 20 at 105 with no release, so G is 50 below the
+       exact 2,100 and a later cancel drives it negative or wraps it. A reference model with
+       the same rule does not see it.
+     - high
+     - A new for a side that holds a live order is rejected with reason LIVE.
+     - ``risk_review_g4_new_on_live``
+   * - G5
+     - A price of 8.4 million increments times a quantity of 100 million is 8.4 x 10^14, above
+       2^48. With the order notional limit at all ones the order passes and G gains only the
+       saturated 2.8 x 10^14, while two fills of half release 5.6 x 10^14. G ends below the
+       sum of the other orders, or wraps.
+     - high
+     - An order of 2^48 or more fails NOTIONAL whatever the limit, and G is held exactly in
+       60 bits.
+     - ``risk_review_g5_notional_overflow``, ``risk_review_g5_exact_open_notional``
+
+The reviewer also recomputed the gate's budgets. The product's final sum, its saturation and the credit
+threshold chained in one cycle came to about 2.4 ns, so the product is finished
+one cycle earlier and the compare and thresholds take the next cycle, still within the latency
+target. No credit deadlock was found with the quote engine as the source.
