@@ -49,6 +49,3 @@ coverage_off -file "*rtl/tmq_config_derive.sv" -lines 308-310
 // the token buckets runs a 16-bit time, whose long idle periods take this path.
 coverage_off -file "*rtl/tmq_decision_tokens.sv" -lines 277-279
 coverage_off -file "*rtl/tmq_decision_tokens.sv" -lines 294
-
-// The builder package names message fields after their protocol, two of which are C++ words
-lint_off -rule SYMRSVDWORD -file "*rtl/tmq_book_pkg.sv"
