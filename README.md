@@ -1,9 +1,12 @@
 # Tamarack-MMQG
 
-Tamarack-MMQG holds two blocks in SystemVerilog for ASAP7 at 575 MHz: a quote engine and the
-order-book builder that feeds it. Each block has its own top, file list, package, registers,
-tests and proofs, and each builds, lints and tests without the other. The builder's record is
-the engine's book record, so the builder can drive the engine's book port directly.
+Tamarack-MMQG holds three blocks in SystemVerilog for ASAP7 at 575 MHz: a quote engine, the
+order-book builder that feeds it, and a pre-trade risk gate that sits between the engine and
+order entry. Each block has its own top, file list, package, registers, tests and proofs, and
+each builds, lints and tests without the others. The builder's record is the engine's book
+record, so the builder can drive the engine's book port directly, and the gate's records are
+the engine's request, ack and fill records, so the gate can be placed in the engine's order path
+without a change to either side.
 
 ## Quote engine
 
@@ -105,6 +108,61 @@ large tables are one-port RAM macros, so the builder takes one message every two
 - AXI4-Lite registers with status, sticky errors, 21 counters, a status query per instrument,
   and clear and clear-all commands.
 
+## Pre-trade risk gate
+
+The pre-trade risk gate checks every request of an order source, such as the quote engine,
+before it reaches order entry. A request that passes is forwarded unchanged, and one that fails
+is answered by the gate with a reject that carries the reason. Acks and fills from order entry
+pass back to the source unchanged, and on the way they keep the gate's view of every
+instrument's position, live orders and requests in flight. The gate serves 1,024 instruments
+and runs every request, ack, fill and register command through one ordered pipeline that issues
+one event a cycle. Its top is `tmq_risk_top`, its file list `rtl/tmq_risk.f` and its package
+`tmq_risk_pkg`, and it builds, lints and tests without the engine.
+
+```
+                +-----------+ event  +------------+ checks +---------------+ result +------------+
+ request (128)->|  intake   |---+--->|   limits   |------->|     state     |------->|   output   |-> request (128)
+ ack (64) ----->|  credit,  |   |    | limit rows,|        |  positions,   |        |  FIFOs,    |-> ack (64)
+ fill (64) ---->| handshake |   |    |  price x   |   +--->| 2,048 sides,  |        |  rejects,  |-> fill (64)
+                |  order,   |   |    |  quantity  |   |    | open notional,|        |    kill    |
+                | interlock |   |    +------------+   |    |  rate bucket  |        | conversion |
+                +-----------+   +---------------------+    +---------------+        +------------+
+                  ^   ^   ^                                                              |    |
+                  |   |   +---------------------- kill conversions ----------------------+    |
+                  |   +---------------------------- credit return ----------------------------+
+                  | commands
+            +---------------+
+ AXI4-Lite  | configuration |----> kill, ORed with kill_i, to state and output
+ <--------->|               |<---- counters, query results, open notional, tokens
+            +---------------+
+```
+
+### Gate features
+
+- Request, ack and fill streams in and out with valid and ready, carrying the quote engine's
+  records bit for bit, a kill input and a 32-bit AXI4-Lite configuration port, all on one
+  clock.
+- Thirteen checks in a fixed priority, with the reason code in the reject: malformed, in
+  flight, live, kill, disabled, quantity, price collar, order notional, self-cross, long and
+  short exposure, global credit and a global rate bucket. Cancels are checked only for
+  malformed and in flight, so no limit, kill or view of the gate stops a cancel.
+- Per-instrument limit records and state in register-file RAMs, with forwarding between
+  back-to-back events of one instrument: a 48-bit saturating position and, for each side, the
+  live order, the open quantity and the request in flight.
+- Exact updates from acks and fills that order entry offers in exchange order for each side,
+  fills before acks included.
+- The open notional of all orders held exactly in 60 bits. A release reaches the credit check
+  6 cycles late, so the check never sees less than the exact value.
+- One event a cycle in handshake order, and the first beat of the answer 8 cycles after the
+  handshake with no queueing.
+- Output FIFOs with credit reserved at the input handshake, so a stalled request port never
+  stops acks or fills, and nothing is dropped or reordered.
+- A kill that rejects new and replace requests and converts those still waiting for the
+  request port into rejects, while cancels go out.
+- A fail-closed reset: every instrument is disabled until its limit record is written.
+  Registers for staged limit records, position loads, side resets, queries of an instrument's
+  state, the credit limit, the bucket, the open notional and 22 counters.
+
 ## Running
 
 You need the tools listed in [tools/README.rst](tools/README.rst). From the top of the
@@ -112,21 +170,22 @@ repository:
 
 | Command | What it does |
 |---|---|
-| `make test` | The unit testbenches (reciprocal sweep, token buckets, replay bits, level book, builder into engine) and the top-level lists of both blocks, ending with the line `N passed, N failed`. `make test-engine` and `make test-book` run one block's list. |
-| `make lint` | Verilator `-Wall` and slang on every shipped build of both blocks (`make lint-engine`, `make lint-book`). |
-| `make elab` | Elaboration of each block by the synthesis tool's lint, which refuses latches, loops and undriven or multiply driven nets (`make elab-engine`, `make elab-book`). |
+| `make test` | The unit testbenches (reciprocal sweep, token buckets, replay bits, level book, builder into engine) and the top-level lists of the three blocks, ending with the line `N passed, N failed`. `make test-engine`, `make test-book` and `make test-risk` run one block's list. |
+| `make lint` | Verilator `-Wall` and slang on every shipped build of the three blocks (`make lint-engine`, `make lint-book`, `make lint-risk`). |
+| `make elab` | Elaboration of each block by the synthesis tool's lint, which refuses latches, loops and undriven or multiply driven nets (`make elab-engine`, `make elab-book`, `make elab-risk`). |
 | `make formal` | The SymbiYosys proofs in `formal/`. |
 | `make coverage` | Line and branch coverage of each block's RTL and its test plan's cover points, from its top-level list, judged for each block apart. |
 | `make mutants` | Each row of `dv/mutants/table.csv` planted in a copy of the RTL and run against its test. |
 | `make synth` | Synthesis of the full-size engine at the slow corner and 575 MHz, with reports in `build/synth`. |
 | `make synth-book` | The same for the full-size builder, with reports in `build/synth-book`. |
+| `make synth-risk` | The same for the full-size gate, with reports in `build/synth-risk`. |
 | `make pnr` | Synthesis, layout, report check and equivalence check of each unit, described in [syn/README.rst](syn/README.rst). |
-| `make gl` | The `smoke` test on the netlist of `make synth` and `book_smoke` on that of `make synth-book`, each started from unknown values (`make gl-engine`, `make gl-book`). |
+| `make gl` | The `smoke` test on the netlist of `make synth`, `book_smoke` on that of `make synth-book` and `risk_smoke` on that of `make synth-risk`, each started from unknown values (`make gl-engine`, `make gl-book`, `make gl-risk`). |
 | `make clean` | Removes `build`. |
 
-CI runs `.ci/run`, which calls `make lint test elab formal coverage mutants` over both blocks.
+CI runs `.ci/run`, which calls `make lint test elab formal coverage mutants` over the three blocks.
 Every output goes into `build`, which is not kept under version control. `make synth`,
-`make synth-book`, `make pnr` and `make gl` run outside CI.
+`make synth-book`, `make synth-risk`, `make pnr` and `make gl` run outside CI.
 
 The engine is laid out unit by unit, because the full engine is far past the size that one
 layout run handles. The decision and configuration units are laid out at 64 instruments through
@@ -191,6 +250,26 @@ The figures below are those of the builder's first release, 1.0. Each names the 
 | Mutants caught | 30 of 30, at most two waived | 30 rows over the five units, 15 control and 15 data: 27 killed, 3 proved equivalent, none waived (`dv/mutants/table.csv`) | `make mutants` |
 | Formal proofs | live once, sorted levels, forwarding, no FIFO overflow | all four at 2 instruments, 2 sets of 2 ways, a stash of 2 and 4 levels by k-induction (order table depth 8, level book depth 4, credit depth 12), with covers of both FIFO cases of the review | `make formal` |
 | Synthesized netlist started from unknown values | one top-level test passes, control outputs known out of reset | `book_smoke` passes, every valid and ready output known at each of the 4,483 edges out of reset | `make gl` |
+
+### Pre-trade risk gate
+
+No figure of the gate has been measured yet. Each row names the make target that will measure
+it.
+
+| Target | Specification | Measured | Make target |
+|---|---|---|---|
+| Latency from the input handshake to the first beat of the forwarded request, reject, ack or fill, port ready and no other traffic | 10 cycles | not yet measured | `make test-risk` |
+| Sustained rate, uniform over 1,024 instruments | one event a cycle | not yet measured | `make test-risk` |
+| Sustained rate, all traffic on one instrument | one event every two cycles | not yet measured | `make test-risk` |
+| Kill | no new or replace beat offered from 4 cycles after the kill write or the rise of `kill_i`, and at most the one already offered leaves | not yet measured | `make test-risk` |
+| Passes, rejects, reasons and state against the reference model | exact for every event sequence | not yet measured | `make test-risk` |
+| Clock at the slow corner | 575 MHz (1,739 ps) | not yet measured | `make synth-risk` |
+| Cells and area | | not yet measured | `make synth-risk` |
+| Layout per unit, both corners | routed, no DRC violation, no negative slack, equivalent | not yet measured | `make pnr` |
+| Line and branch coverage of the RTL | 90%, and the test plan's cover points | not yet measured | `make coverage` |
+| Mutants caught | 30 of 30, at most two waived | not yet measured | `make mutants` |
+| Formal proofs | long and short limits per side, one answer per request, one request in flight per side, no FIFO overflow | not yet measured | `make formal` |
+| Synthesized netlist started from unknown values | one top-level test passes, control outputs known out of reset | not yet measured | `make gl` |
 
 ## Known issues
 
