@@ -6,6 +6,7 @@ rtl/tmq_reset_sync.sv
 rtl/tmq_risk_intake.sv
 rtl/tmq_risk_limits.sv
 rtl/tmq_risk_state.sv
+rtl/tmq_risk_output_fifo.sv
 rtl/tmq_risk_output.sv
 rtl/tmq_risk_config.sv
 rtl/tmq_risk_top.sv
