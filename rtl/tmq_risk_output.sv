@@ -38,15 +38,11 @@ module tmq_risk_output
     output logic       fill_free_o
 );
 
-  // Entries in flight never pass the credits that intake hands out. The request FIFO is the
-  // full request depth, because a kill can hold a new or replace at its head while the port
-  // register is empty. The other two rely on their port register for the last entry.
-  localparam int unsigned REQUEST_TOTAL = CFG.request_depth;
-  localparam int unsigned ACK_TOTAL = CFG.request_depth + CFG.ack_depth;
-  localparam int unsigned FILL_TOTAL = CFG.fill_depth;
-  localparam int unsigned REQUEST_FIFO_DEPTH = REQUEST_TOTAL;
-  localparam int unsigned ACK_FIFO_DEPTH = ACK_TOTAL > 2 ? ACK_TOTAL - 1 : ACK_TOTAL;
-  localparam int unsigned FILL_FIFO_DEPTH = FILL_TOTAL > 2 ? FILL_TOTAL - 1 : FILL_TOTAL;
+  // Each FIFO takes every credit of its stream, so it never overflows even while the port
+  // register is empty. That happens when a kill holds a new or replace at the request head.
+  localparam int unsigned REQUEST_FIFO_DEPTH = CFG.request_depth;
+  localparam int unsigned ACK_FIFO_DEPTH = CFG.request_depth + CFG.ack_depth;
+  localparam int unsigned FILL_FIFO_DEPTH = CFG.fill_depth;
   localparam int unsigned REQUEST_COUNT_W = $clog2(REQUEST_FIFO_DEPTH + 1);
   localparam int unsigned ACK_COUNT_W = $clog2(ACK_FIFO_DEPTH + 1);
   localparam int unsigned FILL_COUNT_W = $clog2(FILL_FIFO_DEPTH + 1);
@@ -277,15 +273,15 @@ module tmq_risk_output
 
   // Entries held stay within the credits
   assert property (@(posedge clk) disable iff (!rst_ni)
-    32'(req_count) + 32'(req_valid_q) <= REQUEST_TOTAL)
+    32'(req_count) + 32'(req_valid_q) <= REQUEST_FIFO_DEPTH)
   else $error("tmq_risk_output: more requests held than request credits");
 
   assert property (@(posedge clk) disable iff (!rst_ni)
-    32'(ack_count) + 32'(ack_valid_q) <= ACK_TOTAL)
+    32'(ack_count) + 32'(ack_valid_q) <= ACK_FIFO_DEPTH)
   else $error("tmq_risk_output: more acks held than ack credits");
 
   assert property (@(posedge clk) disable iff (!rst_ni)
-    32'(fill_count) + 32'(fill_valid_q) <= FILL_TOTAL)
+    32'(fill_count) + 32'(fill_valid_q) <= FILL_FIFO_DEPTH)
   else $error("tmq_risk_output: more fills held than fill credits");
 
   // Outcome fields

@@ -42,7 +42,10 @@ module tmq_risk_output_fifo #(
 
   if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flops
 
-    entry_t             entry  [DEPTH];
+    // Round the storage up to a power of two, so the pointers wrap by themselves
+    localparam int unsigned SLOTS = 2 ** PTR_W;
+
+    entry_t             entry  [SLOTS];
     logic   [PTR_W-1:0] head_q;
     logic   [PTR_W-1:0] tail_q;
 
@@ -58,12 +61,8 @@ module tmq_risk_output_fifo #(
         head_q <= '0;
         tail_q <= '0;
       end else begin
-        if (write_i) begin
-          tail_q <= tail_q == PTR_LAST ? '0 : tail_q + 1'b1;
-        end
-        if (pop_i) begin
-          head_q <= head_q == PTR_LAST ? '0 : head_q + 1'b1;
-        end
+        tail_q <= tail_q + PTR_W'(write_i);
+        head_q <= head_q + PTR_W'(pop_i);
       end
     end
 
