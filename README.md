@@ -279,7 +279,7 @@ it.
 | The decision and configuration units are laid out at 64 instruments. | At full size the decision unit has about 260,000 cells, far past what one layout run handles. |
 | Before repair, synthesis of the full design reports -140 ps on the decision unit's side state read, from the scanner's picked side index, and -91 ps on the configuration unit's fair-value slice read, from the ingress's stage 1 instrument (`make synth`). | Both are reads from flops whose address net drives 27 to 41 pins through one gate. The layout estimate, which buffers such nets, meets the clock at 1,189 ps, and the unit layouts meet it after repair. The full design is not laid out as a whole. |
 | Equivalence of each routed unit was proved without pairing its registers one to one with the RTL, which is a weaker claim than a register-by-register match. | The equivalence job in `tools/` is set up that way; a paired run was not tried. |
-| With a book beat in every cycle, an instrument that needs a replay cannot get one, so its quotes are cancelled within 1,024 cycles (6,534 such cancels in `inflight_sustained_uniform`). | This is the specified behaviour: an instrument loses its quotes rather than quote on an old record, position or mode. |
+| With a book beat in every cycle, an instrument that needs a replay cannot get one, so its quotes are cancelled within 1,024 cycles (the starved counter moves by 6,512 in `inflight_sustained_uniform`). | This is the specified behaviour: an instrument loses its quotes rather than quote on an old record, position or mode. |
 | An instrument never seen since reset keeps a set replay bit until its first update, and every sweep of the replay scanner offers it once, which the ingress discards. | It costs a few cycles of replay bandwidth per such instrument and sweep. |
 | The idle rule of the instrument buckets (full after 2^(time_bits-2) cycles) is shown by the token unit testbench at a 16-bit time only. | The 48-bit period is too long to simulate. |
 | ERROR instrument cannot be raised at the full size. | Commands decode the instrument from 10 bits, which cannot name an instrument of 1,024 or more. |
