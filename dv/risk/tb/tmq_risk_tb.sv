@@ -734,6 +734,19 @@ module tmq_risk_tb;
     end
   endfunction
 
+  // The model's open notional must equal the sum over every side once the gate is idle
+  function automatic void check_open_notional();
+    wide_t total;
+    total = '0;
+    for (int n = 0; n < int'(CFG.instruments); n++) begin
+      total += side_notional(model.rows[n].sides[0]) + side_notional(model.rows[n].sides[1]);
+    end
+    if (total != model.open_notional) begin
+      fail($sformatf("model open notional %0d, sum over the sides %0d", model.open_notional,
+                     total));
+    end
+  endfunction
+
   // Rejects by reason since the last clear, from the model
   function automatic string reason_summary();
     string   text;
@@ -772,6 +785,7 @@ module tmq_risk_tb;
                      u_order_entry.forwarded.size()));
     end
     check_registers("final");
+    check_open_notional();
     note($sformatf(
          "%0d requests, %0d acks, %0d fills, %0d commands; %0d/%0d/%0d request/ack/fill beats checked",
          requests,

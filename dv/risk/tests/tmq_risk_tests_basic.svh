@@ -63,6 +63,54 @@ task automatic test_risk_smoke();
 
   for (int n = 1; n <= 5; n++) query(n, $sformatf("instrument %0d", n));
   note("rows read back");
+
+  // Walk one side through new, replace and cancel with hand-written answers
+  u_order_entry.auto_answer = 1'b0;
+  set_limit(30, open_limit());
+  hand_step(new_request(30, SIDE_BID, 100, 10), '0, 1'b0, '0, 0, FLIGHT_NEW, 0, 0, 10, 100, 0);
+  hand_step('0, make_ack(30, SIDE_BID, ACK_ACCEPTED), 1'b1, '0, 1, FLIGHT_NONE, 10, 100, 10, 100,
+            0);
+  hand_step(replace_request(30, SIDE_BID, 101, 5), '0, 1'b0, '0, 1, FLIGHT_REPLACE, 10, 100, 15,
+            101, 0);
+  hand_step('0, make_ack(30, SIDE_BID, ACK_ACCEPTED), 1'b1, '0, 1, FLIGHT_NONE, 5, 101, 5, 101, 0);
+  hand_step(cancel_request(30, SIDE_BID), '0, 1'b0, '0, 1, FLIGHT_CANCEL, 5, 101, 5, 101, 0);
+  hand_step('0, make_ack(30, SIDE_BID, ACK_ACCEPTED), 1'b1, '0, 0, FLIGHT_NONE, 0, 101, 0, 101, 0);
+
+  // A fill ahead of the ack of a new
+  hand_step(new_request(30, SIDE_BID, 100, 10), '0, 1'b0, '0, 0, FLIGHT_NEW, 0, 101, 10, 100, 0);
+  hand_step('0, '0, 1'b0, make_fill(30, SIDE_BID, 4), 0, FLIGHT_NEW, 0, 101, 6, 100, 4);
+  hand_step('0, make_ack(30, SIDE_BID, ACK_ACCEPTED), 1'b1, '0, 1, FLIGHT_NONE, 6, 100, 6, 100, 4);
+  u_order_entry.forwarded.delete();
+  note("hand-worked walk of instrument 30 done");
+endtask
+
+// One step of a hand-worked walk on instrument 30's bid: a request, an ack or a fill, then the
+// side and the instrument's share of the open notional as worked out by hand
+task automatic hand_step(input req_t request, input ack_t ack, input bit send_ack,
+                         input fill_t fill, input bit live, input flight_e flight,
+                         input longint live_quantity, input longint live_price,
+                         input longint open_quantity, input longint flight_price,
+                         input longint position);
+  longint      handshake;
+  side_model_t side;
+  wide_t       notional;
+  if (request.kind != REQ_NONE) send_request(request, handshake);
+  else if (send_ack) push_ack(ack);
+  else push_fill(fill);
+  settle();
+  side = model.row(30).sides[SIDE_BID];
+  notional = wide_t'(live_price * live_quantity + flight_price * (open_quantity - live_quantity));
+  if (side.live != live || side.flight != flight || side.live_quantity != live_quantity ||
+      side.live_price != live_price || side.open_quantity != open_quantity ||
+      side.flight_price != flight_price || model.row(30).position != position ||
+      side_notional(side) != notional) begin
+    fail($sformatf(
+         "hand walk: model side live %0b flight %0d L %0d Lp %0d O %0d Fp %0d P %0d, expected %0b %0d %0d %0d %0d %0d %0d",
+         side.live, side.flight, side.live_quantity, side.live_price, side.open_quantity,
+         side.flight_price, model.row(30).position, live, flight, live_quantity, live_price,
+         open_quantity, flight_price, position));
+  end
+  query(30, "hand walk");
 endtask
 
 `RISK_TEST("risk_smoke", test_risk_smoke)

@@ -82,6 +82,10 @@ task automatic test_risk_rate_uniform();
   u_order_entry.delay_min = 1;
   u_order_entry.delay_max = 8;
   u_order_entry.fill_after_permille = 600;
+
+  // Keep each fill well apart from its own ack, so that the two do not meet the interlock as a
+  // pair that uniform traffic would seldom make
+  u_order_entry.fill_delay_max = 400;
   flood(0, CFG.instruments, WINDOW + 2000);
   measure_rate(500, WINDOW, rate, events);
   note($sformatf("%0d events in %0d cycles: %0.4f events a cycle", events, WINDOW, rate));
@@ -121,8 +125,8 @@ always @(posedge clk) begin
   if (watch_offers && rst_ni) begin
     if (req_out_valid && !offered_before && req_out.kind != REQ_CANCEL) offer_cycles.push_back(cycle);
     if (req_out_valid && req_out_ready && req_out.kind != REQ_CANCEL) leave_cycles.push_back(cycle);
-    offered_before = req_out_valid && !req_out_ready;
   end
+  offered_before = rst_ni && req_out_valid && !req_out_ready;
 end
 
 // Fill the request FIFO behind a stalled port, kill, then open the port and count what leaves

@@ -1,0 +1,1 @@
+// Risk gate reset tests
