@@ -11,6 +11,10 @@ lint_off -rule ASCRANGE -file "*rtl/tmq_book_pkg.sv"
 lint_off -rule SYMRSVDWORD -file "*rtl/tmq_book_*.sv" -match "*'reference'*"
 lint_off -rule SYMRSVDWORD -file "*rtl/tmq_book_pkg.sv" -match "*'delete'*"
 
+// The gate's limit record names the reference price as the specification does, which only
+// clashes with a C++ word in Verilator's generated code
+lint_off -rule SYMRSVDWORD -file "*rtl/tmq_risk_*.sv" -match "*'reference'*"
+
 // The last synchronizer flop drives the engine's asynchronous resets, and the first feeds it as data
 lint_off -rule SYNCASYNCNET -file "*rtl/tmq_reset_sync.sv"
 
