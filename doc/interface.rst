@@ -2356,10 +2356,13 @@ Counting the first cycle after the rising edge of ``rst_ni`` as cycle 0:
   waiting. ``s_axi_awready`` and ``s_axi_wready`` rise together for one cycle, the cycle after
   the one in which ``s_axi_awvalid`` and ``s_axi_wvalid`` are both high, so a write held valid
   through reset is accepted in cycle 3. Reads return normally during the sweep. A command
-  written before the sweep has ended gets SLVERR and does nothing (`Gate commands`_).
-* ``req_ready_o``, ``ack_ready_o`` and ``fill_ready_o`` stay low until the sweep has ended, and
-  STATUS bit 0 reads 1 from then on. A beat held valid through the sweep is accepted in the
-  first cycle in which its ready is high.
+  written before the sweep has ended gets SLVERR and does nothing (`Gate commands`_). A write
+  of CONTROL is never refused, so the kill can be set or cleared during the sweep.
+* ``req_ready_o``, ``ack_ready_o`` and ``fill_ready_o`` stay low until the sweep has ended.
+  STATUS bit 0 and the three readies are high no later than cycle ``instruments`` + 16 (1,040
+  at the default size), and no input ready is high before STATUS bit 0 reads 1. The two need
+  not rise in the same cycle. A beat held valid through the sweep is accepted in the first
+  cycle in which its ready is high.
 * ``req_valid_o``, ``ack_valid_o`` and ``fill_valid_o`` stay low until the sweep has ended.
 
 A reset leaves the gate as follows.
@@ -2766,7 +2769,7 @@ row does not name keep their values.
      - None
 
 A fill reduces the live order first and then the one in flight, which is what the two clamps
-give. A fill that takes the position past -2^47 or 2^47 - 1 leaves it at that bound. A fill
+give. A fill of quantity 0 changes nothing but the FILLS counter. A fill that takes the position past -2^47 or 2^47 - 1 leaves it at that bound. A fill
 never clears the live flag. L is the gate's count of what remains, and only an ack ends an
 order.
 
@@ -2863,9 +2866,10 @@ A release by an event issued in cycle i is seen by the requests issued in i+6 or
 none issued earlier. G_seen is never below the exact G, so a request can fail CREDIT in the 6
 cycles after a release that would have let it pass, and never the other way round.
 
-OPEN_NOTIONAL_LO and OPEN_NOTIONAL_HI show the G register. Read LO first, because its read
-latches bits 59:32 into HI. Which recent events a read sees during traffic is free, so read G
-when the gate is idle.
+A read of OPEN_NOTIONAL_LO returns bits 31:0 of the G register in the cycle of its address
+handshake and latches bits 59:32 into OPEN_NOTIONAL_HI, so read LO first. Every effect of an
+event, its releases included, is in the register for reads whose address handshake is 16 or
+more cycles after the event's issue. Which younger events a read sees is free.
 
 Rate bucket
 ~~~~~~~~~~~
@@ -2886,8 +2890,8 @@ arithmetic is exact. A new or replace issued in cycle c fails RATE when T(c) < 0
 * After reset T, the refill and the burst are 0, so no new or replace passes until you program
   them. With a burst of 0 none ever passes.
 
-A refill above 0x10000 fills no faster than one token a cycle is spent, because at most one
-request is issued a cycle. A read of TOKENS in cycle c returns T(c-4).
+A refill above 0x10000 fills faster than tokens can be spent, because at most one request is
+issued a cycle. A read of TOKENS whose address handshake is in cycle c returns T(c-4).
 
 Credits and FIFOs
 ~~~~~~~~~~~~~~~~~
@@ -2920,7 +2924,9 @@ delay an event, so no output stall reorders events.
      - A conversion uses the credits its request holds
 
 An input's ready is low while its stream lacks credit, and the request stream needs both of its
-credits. At most ``request_depth`` requests are in the gate at once. The ack FIFO holds
+credits. A ready can also be low for other reasons, such as a full input register or an ack
+credit kept for the ack stream. The gate promises only that a ready is low without credit and
+before initialization has ended, and the sustained rates of `Gate latency`_. At most ``request_depth`` requests are in the gate at once. The ack FIFO holds
 ``request_depth`` + ``ack_depth`` entries, so every request that the request FIFO can hold has
 room for its reject, and a stalled request port never stops acks or fills.
 
@@ -3071,7 +3077,7 @@ than the cycle after its address handshake. Registers of the gate:
      - LIMIT_WRITE
      - W
      -
-     - Bits 9:0: instrument. Writes the staged record as its limit row (command).
+     - Bits 9:0: instrument. Writes the staged record as its limit row (command). Reads 0.
    * - 0x040
      - POSITION_LO
      - R/W
@@ -3086,17 +3092,18 @@ than the cycle after its address handshake. Registers of the gate:
      - POSITION_LOAD
      - W
      -
-     - Bits 9:0: instrument. Loads the position (command).
+     - Bits 9:0: instrument. Loads the position (command). Reads 0.
    * - 0x04C
      - RESET
      - W
      -
-     - Bits 9:0: instrument. Bit 16: side. Resets that side (command).
+     - Bits 9:0: instrument. Bit 16: side. Resets that side (command). Reads 0.
    * - 0x050
      - QUERY
      - R/W
      - 0
-     - Bits 9:0: instrument whose row to read (command). Reads the last queried instrument.
+     - Bits 9:0: instrument whose row to read (command). Reads the instrument of the last
+       accepted query, from its write handshake on.
    * - 0x060
      - QUERY_POSITION_LO
      - R
@@ -3136,7 +3143,8 @@ than the cycle after its address handshake. Registers of the gate:
      - OPEN_NOTIONAL_HI
      - R
      - 0
-     - Bits 27:0: G, bits 59:32, as latched by the last read of OPEN_NOTIONAL_LO
+     - Bits 27:0: G, bits 59:32, as latched by the last read of OPEN_NOTIONAL_LO (0 until
+       the first)
    * - 0x0B0
      - REFILL
      - R/W
@@ -3151,7 +3159,8 @@ than the cycle after its address handshake. Registers of the gate:
      - TOKENS
      - R/W
      - 0
-     - T in 1/65,536 token. A read returns T four cycles old, and a write sets T (command).
+     - T in 1/65,536 token. A read returns T four cycles old (`Rate bucket`_), and a write
+       sets T (command).
    * - 0x100 + 4 i
      - counter i
      - R
@@ -3189,6 +3198,8 @@ Each side of a query result has six words, in this order:
 Every other address is unmapped: a read returns 0 and a write does nothing, both with OKAY. A
 write to a read-only register does nothing and gets OKAY. Bits above a register's fields read as
 0 and are ignored when written. The query results read 0 until the first query completes.
+CREDIT_LO, CREDIT_HI, REFILL and BURST read the last value that a write set. A refused command
+(`Gate commands`_) changes nothing that a read returns.
 
 A write of CONTROL always writes the kill bit, so set bit 0 together with bit 1 if you clear the
 counters while the kill is to stay on.
@@ -3234,14 +3245,18 @@ query comes before its result, so poll STATUS bit 2 before you read the results.
 
 A command gets SLVERR and does nothing when it is written before initialization has ended, or
 when LIMIT_WRITE, POSITION_LOAD, RESET or QUERY names an instrument at or above
-``instruments``. Its ``s_axi_bvalid`` rises in the cycle after the write handshake. Commands take
+``instruments``. Its ``s_axi_bvalid`` rises in the cycle after the write handshake. A refused
+write leaves the register it addressed, so a refused QUERY changes neither QUERY nor STATUS
+bit 2, and a refused CREDIT_LO, REFILL, BURST or TOKENS write changes neither what a read
+returns nor the value in use. Commands take
 the instrument from bits 9:0 alone, so with 1,024 instruments every number is valid.
 
 Gate counters
 ~~~~~~~~~~~~~
 
 Counters are 32 bits wide and wrap. Counter i sits at 0x100 + 4 i. An event moves its counters
-at the end of its cycle i+5. Writing 1 to CONTROL bit 1 sets every counter to 0 at the end of the
+at the end of its cycle i+5, and a read whose address handshake is 16 or more cycles after the
+event's issue sees it. Writing 1 to CONTROL bit 1 sets every counter to 0 at the end of the
 write's handshake cycle, and events that move counters in that cycle are lost to them.
 
 .. list-table::
@@ -3262,17 +3277,19 @@ write's handshake cycle, and events that move counters in that cycle are lost to
      - Cancel requests that passed
    * - 3
      - ACKS
-     - Acks taken from order entry, malformed ones and those with nothing in flight included
+     - Acks taken from order entry, malformed ones and those with nothing in flight included.
+       The gate's own rejects are not counted.
    * - 4
      - FILLS
-     - Fills taken from order entry, malformed ones included
+     - Fills taken from order entry, malformed ones and those of quantity 0 included
    * - 5 to 17
      - REJECT_MALFORMED to REJECT_RATE
      - Rejects with reason r at counter 4 + r, in the order of `Checks and reasons`_. Kill
        conversions count under REJECT_KILL (counter 8).
    * - 18
      - ACK_IDLE
-     - Acks, not malformed, whose side had nothing in flight
+     - Acks, not malformed, whose side had nothing in flight. A malformed ack counts only
+       under ACK_MALFORMED.
    * - 19
      - ACK_MALFORMED
      - Malformed acks
@@ -3335,8 +3352,9 @@ The table names the cases where operations meet on one resource.
      - The result holds every event issued before the query and none after.
    * - A counter clear and an event in one cycle
      - The event is lost to the counters.
-   * - Reads of counters, STATUS, G and TOKENS during traffic
-     - Which of the recent events a read sees is free. Read them when the gate is idle.
+   * - Reads of counters, STATUS, query results, G and TOKENS during traffic
+     - A read sees every event issued 16 or more cycles before its address handshake. Which
+       of the younger events it sees is free.
 
 Gate limits
 ~~~~~~~~~~~
