@@ -1,1 +1,184 @@
 // Risk gate state tests
+
+// New, ack, replace, ack, cancel, ack on one bid, read back after every step
+task automatic test_risk_state_table();
+  directed_setup(30, 1);
+
+  // New and its ack
+  expect_request(new_request(30, SIDE_BID, 100, 10), REASON_NONE, "new 10 at 100");
+  expect_side(30, SIDE_BID, 0, FLIGHT_NEW, 0, 0, 10, 100, "new in flight");
+  query(30, "new in flight");
+  expect_open_notional(1_000, "new in flight");
+  report_ack(30, SIDE_BID, ACK_ACCEPTED);
+  expect_side(30, SIDE_BID, 1, FLIGHT_NONE, 10, 100, 10, 0, "new live");
+  query(30, "new live");
+  expect_open_notional(1_000, "new live");
+
+  // Replace and its ack
+  expect_request(replace_request(30, SIDE_BID, 101, 5), REASON_NONE, "replace 5 at 101");
+  expect_side(30, SIDE_BID, 1, FLIGHT_REPLACE, 10, 100, 15, 101, "replace in flight");
+  query(30, "replace in flight");
+  expect_open_notional(1_505, "replace in flight");
+  report_ack(30, SIDE_BID, ACK_ACCEPTED);
+  expect_side(30, SIDE_BID, 1, FLIGHT_NONE, 5, 101, 5, 0, "replace live");
+  query(30, "replace live");
+  expect_open_notional(505, "replace live");
+
+  // Cancel and its ack
+  expect_request(cancel_request(30, SIDE_BID), REASON_NONE, "cancel");
+  expect_side(30, SIDE_BID, 1, FLIGHT_CANCEL, 5, 101, 5, 0, "cancel in flight");
+  query(30, "cancel in flight");
+  expect_open_notional(505, "cancel in flight");
+  report_ack(30, SIDE_BID, ACK_ACCEPTED);
+  expect_side(30, SIDE_BID, 0, FLIGHT_NONE, 0, 0, 0, 0, "cancelled");
+  query(30, "cancelled");
+  expect_open_notional(0, "cancelled");
+  expect_counter(COUNT_PASSED_NEW, 1, "news");
+  expect_counter(COUNT_PASSED_REPLACE, 1, "replaces");
+  expect_counter(COUNT_PASSED_CANCEL, 1, "cancels");
+  expect_counter(COUNT_ACKS, 3, "acks");
+  note("new, replace and cancel round trips read back");
+endtask
+
+// Every ack status against every kind in flight, one instrument for each pair. Status 1 on a
+// replace or cancel ends the order; on a new, and status 2 or 3 on anything, only the request
+// in flight is dropped.
+task automatic test_risk_state_ack_matrix();
+  int unsigned     instrument;
+  longint unsigned total;
+  bit              live;
+  longint unsigned live_quantity;
+  longint unsigned live_price;
+  flight_e         kinds[4];
+  directed_setup(60, 16);
+  kinds = '{FLIGHT_NEW, FLIGHT_REPLACE, FLIGHT_CANCEL, FLIGHT_NONE};
+
+  // Bring each side to its request in flight, then answer it
+  for (int status = 0; status < 4; status++) begin
+    for (int kind = 0; kind < 4; kind++) begin
+      instrument = 60 + 4 * status + kind;
+      expect_request(new_request(instrument, SIDE_BID, 100, 10), REASON_NONE, "new 10 at 100");
+      if (kinds[kind] != FLIGHT_NEW) report_ack(instrument, SIDE_BID, ACK_ACCEPTED);
+      if (kinds[kind] == FLIGHT_REPLACE) begin
+        expect_request(replace_request(instrument, SIDE_BID, 102, 6), REASON_NONE, "replace 6 at 102");
+      end
+      if (kinds[kind] == FLIGHT_CANCEL) begin
+        expect_request(cancel_request(instrument, SIDE_BID), REASON_NONE, "cancel");
+      end
+      report_ack(instrument, SIDE_BID, ack_status_e'(status));
+    end
+  end
+  note("sixteen answers given");
+
+  // Check each side against the rules by hand
+  total = 0;
+  for (int status = 0; status < 4; status++) begin
+    for (int kind = 0; kind < 4; kind++) begin
+      instrument = 60 + 4 * status + kind;
+      live_price = 100;
+      case (kinds[kind])
+        FLIGHT_NEW: live = status == 0;
+        FLIGHT_REPLACE: begin
+          live = status != 1;
+          if (status == 0) live_price = 102;
+        end
+        FLIGHT_CANCEL: live = status >= 2;
+        default: live = 1'b1;
+      endcase
+      live_quantity = !live ? 0 : (kinds[kind] == FLIGHT_REPLACE && status == 0) ? 6 : 10;
+      expect_side(instrument, SIDE_BID, live, FLIGHT_NONE, live_quantity, live_price,
+                  live_quantity, 0, $sformatf("%s answered with status %0d",
+                                                kinds[kind].name(), status));
+      total += live_quantity * live_price;
+      query(instrument, $sformatf("instrument %0d", instrument));
+    end
+  end
+  if (total != 9_612) fail($sformatf("hand-worked total %0d, worked out as 9,612", total));
+  expect_open_notional(9_612, "sixteen sides");
+  expect_counter(COUNT_PASSED_NEW, 16, "news");
+  expect_counter(COUNT_PASSED_REPLACE, 4, "replaces");
+  expect_counter(COUNT_PASSED_CANCEL, 4, "cancels");
+  expect_counter(COUNT_ACKS, 28, "acks");
+  expect_counter(COUNT_ACK_IDLE, 4, "acks with nothing in flight");
+endtask
+
+// Fills before and after acks, into a replace or cancel in flight, beyond the open quantity,
+// and at the position's bounds
+task automatic test_risk_state_fills();
+  directed_setup(70, 10);
+
+  // Fill before and after the ack of a new
+  expect_request(new_request(70, SIDE_BID, 100, 10), REASON_NONE, "70: new 10 at 100");
+  report_fill(70, SIDE_BID, 4);
+  expect_side(70, SIDE_BID, 0, FLIGHT_NEW, 0, 0, 6, 100, "70: 4 filled before the ack");
+  report_ack(70, SIDE_BID, ACK_ACCEPTED);
+  expect_side(70, SIDE_BID, 1, FLIGHT_NONE, 6, 100, 6, 0, "70: 6 live");
+  expect_request(new_request(71, SIDE_BID, 100, 10), REASON_NONE, "71: new 10 at 100");
+  report_ack(71, SIDE_BID, ACK_ACCEPTED);
+  report_fill(71, SIDE_BID, 4);
+  expect_side(71, SIDE_BID, 1, FLIGHT_NONE, 6, 100, 6, 0, "71: 6 live");
+  expect_position(71, 4, "71: bought 4");
+  expect_open_notional(1_200, "6 at 100 twice");
+
+  // Fill into a replace in flight, within and beyond the live order
+  expect_request(new_request(72, SIDE_BID, 100, 10), REASON_NONE, "72: new 10 at 100");
+  report_ack(72, SIDE_BID, ACK_ACCEPTED);
+  expect_request(replace_request(72, SIDE_BID, 101, 10), REASON_NONE, "72: replace 10 at 101");
+  report_fill(72, SIDE_BID, 4);
+  expect_side(72, SIDE_BID, 1, FLIGHT_REPLACE, 6, 100, 16, 101, "72: old order down to 6");
+  report_ack(72, SIDE_BID, ACK_ACCEPTED);
+  expect_side(72, SIDE_BID, 1, FLIGHT_NONE, 10, 101, 10, 0, "72: new order live");
+  expect_request(new_request(78, SIDE_BID, 100, 10), REASON_NONE, "78: new 10 at 100");
+  report_ack(78, SIDE_BID, ACK_ACCEPTED);
+  expect_request(replace_request(78, SIDE_BID, 101, 5), REASON_NONE, "78: replace 5 at 101");
+  report_fill(78, SIDE_BID, 12);
+  expect_side(78, SIDE_BID, 1, FLIGHT_REPLACE, 0, 100, 3, 101, "78: fill past the live order");
+  report_ack(78, SIDE_BID, ACK_ACCEPTED);
+  expect_side(78, SIDE_BID, 1, FLIGHT_NONE, 3, 101, 3, 0, "78: 3 of the new order live");
+  expect_open_notional(1_200 + 1_010 + 303, "after the replaces");
+
+  // Fill with a cancel in flight, which order entry then rejects
+  expect_request(new_request(79, SIDE_BID, 100, 10), REASON_NONE, "79: new 10 at 100");
+  report_ack(79, SIDE_BID, ACK_ACCEPTED);
+  expect_request(cancel_request(79, SIDE_BID), REASON_NONE, "79: cancel");
+  report_fill(79, SIDE_BID, 4);
+  report_ack(79, SIDE_BID, ACK_REJECT_OTHER);
+  expect_side(79, SIDE_BID, 1, FLIGHT_NONE, 6, 100, 6, 0, "79: 6 live after the cancel failed");
+  note("fills into requests in flight done");
+
+  // Fill beyond the open quantity: the position moves, the rest is unmatched, the side stays live
+  expect_request(new_request(73, SIDE_BID, 100, 10), REASON_NONE, "73: new 10 at 100");
+  report_ack(73, SIDE_BID, ACK_ACCEPTED);
+  report_fill(73, SIDE_BID, 15);
+  expect_side(73, SIDE_BID, 1, FLIGHT_NONE, 0, 100, 0, 0, "73: live with nothing left");
+  expect_position(73, 15, "73: bought 15");
+  expect_counter(COUNT_UNMATCHED, 5, "5 beyond the order");
+  expect_request(cancel_request(73, SIDE_BID), REASON_NONE, "73: cancel");
+  report_ack(73, SIDE_BID, ACK_ACCEPTED);
+
+  // Sell fill of an ask
+  expect_request(new_request(74, SIDE_ASK, 120, 10), REASON_NONE, "74: ask 10 at 120");
+  report_ack(74, SIDE_ASK, ACK_ACCEPTED);
+  report_fill(74, SIDE_ASK, -4);
+  expect_side(74, SIDE_ASK, 1, FLIGHT_NONE, 6, 120, 6, 0, "74: 6 live");
+  expect_position(74, -4, "74: sold 4");
+
+  // Position held at its bounds, fills with no order counted as unmatched
+  set_position(75, 64'sd140737488355327);
+  report_fill(75, SIDE_BID, 1);
+  expect_position(75, 64'sd140737488355327, "75: held at 2^47-1");
+  set_position(76, -64'sd140737488355328);
+  report_fill(76, SIDE_ASK, -5);
+  expect_position(76, -64'sd140737488355328, "76: held at -2^47");
+  report_fill(77, SIDE_ASK, -64'sd2147483648);
+  expect_position(77, -64'sd2147483648, "77: sold 2^31");
+  report_fill(77, SIDE_BID, 0);
+  expect_counter(COUNT_UNMATCHED, 5 + 1 + 5 + 64'd2147483648, "unmatched after stray fills");
+  expect_counter(COUNT_FILLS, 11, "fills");
+  expect_open_notional(1_200 + 1_010 + 303 + 600 + 720, "after every fill");
+  for (int unsigned n = 70; n < 80; n++) query(n, $sformatf("instrument %0d", n));
+endtask
+
+`RISK_TEST("risk_state_table", test_risk_state_table)
+`RISK_TEST("risk_state_ack_matrix", test_risk_state_ack_matrix)
+`RISK_TEST("risk_state_fills", test_risk_state_fills)
