@@ -205,6 +205,9 @@ package tmq_risk_model_pkg;
     event_model_t pending[$];
     event_model_t pipeline[$];
     command_t     command_waiting[$];
+    logic [11:0]  command_address[$];
+    logic [31:0]  command_data[$];
+    bit           initialized_before;
     longint       last_issue_cycle;
     logic [INSTR_W-1:0] last_issue_instrument;
     int           serial_count;
@@ -283,6 +286,8 @@ package tmq_risk_model_pkg;
       pending.delete();
       pipeline.delete();
       command_waiting.delete();
+      command_address.delete();
+      command_data.delete();
       last_issue_cycle = -10;
       last_issue_instrument = '0;
       for (int s = 0; s < STREAMS; s++) begin
@@ -408,19 +413,32 @@ package tmq_risk_model_pkg;
         ADDR_CREDIT_HI: credit_hi = {4'd0, data[27:0]};
         default: ;
       endcase
+      // A command waits for its response, which tells whether the gate took it: during the
+      // sweep the model cannot know the cycle in which the gate starts to take commands
       if (is_command_address(address)) begin
-        if (address == ADDR_QUERY) query_done = 1'b0;
+        initialized_before = initialized;
+        initialized = 1'b1;
         if (!command_refused(address, data)) begin
-          case (address)
-            ADDR_QUERY: query_instrument = {22'd0, data[INSTR_W-1:0]};
-            ADDR_CREDIT_LO: credit_lo = data;
-            ADDR_REFILL: refill_register = {15'd0, data[REFILL_W-1:0]};
-            ADDR_BURST: burst_register = {16'd0, data[BURST_W-1:0]};
-            default: ;
-          endcase
           command_waiting.push_back(build_command(address, data));
+          command_address.push_back(address);
+          command_data.push_back(data);
         end
+        initialized = initialized_before;
       end
+    endfunction
+
+    // Register effects of a command that the gate took
+    function void command_taken(logic [11:0] address, logic [31:0] data);
+      case (address)
+        ADDR_QUERY: begin
+          query_instrument = {22'd0, data[INSTR_W-1:0]};
+          query_done = 1'b0;
+        end
+        ADDR_CREDIT_LO: credit_lo = data;
+        ADDR_REFILL: refill_register = {15'd0, data[REFILL_W-1:0]};
+        ADDR_BURST: burst_register = {16'd0, data[BURST_W-1:0]};
+        default: ;
+      endcase
     endfunction
 
     // A clear lands at the end of its write handshake, and updates landing then are lost
@@ -951,13 +969,15 @@ package tmq_risk_model_pkg;
       if (in.response) begin
         if (command_waiting.size() > 0) begin
           if (in.response_code == RESP_OKAY) begin
+            command_taken(command_address[0], command_data[0]);
             entry = new_event(SOURCE_COMMAND, now - 1);
-            entry.command = command_waiting.pop_front();
+            entry.command = command_waiting[0];
             entry.instrument = entry.command.instrument;
             enter(entry);
-          end else begin
-            void'(command_waiting.pop_front());
           end
+          void'(command_waiting.pop_front());
+          void'(command_address.pop_front());
+          void'(command_data.pop_front());
         end
       end
 

@@ -10,7 +10,9 @@ module tmq_risk_tb;
   import tmq_risk_tb_pkg::*;
 
   localparam cfg_t CFG = CFG_DEFAULT;
-  localparam longint READY_LIMIT = longint'(CFG.instruments) + 32;
+  // Readies rise by cycle instruments + 16, counted from the first cycle after reset as 0; the
+  // testbench numbers that cycle -1
+  localparam longint READY_LIMIT = longint'(CFG.instruments) + 15;
 
   // Latency kinds
   localparam int LATENCY_FORWARD = 0;
@@ -585,29 +587,19 @@ module tmq_risk_tb;
     end
   endtask
 
-  // Read TOKENS, which moves every cycle while the bucket refills; the value must lie between
-  // the model's bucket four cycles before the address handshake and four before the data
+  // Read TOKENS, which moves every cycle while the bucket refills: a read returns the bucket
+  // four cycles before its address handshake
   task automatic check_tokens(input string what);
     int              ticket;
     logic     [31:0] value;
     logic     [ 1:0] resp;
-    longint          first;
-    longint unsigned low;
-    longint unsigned high;
+    longint unsigned wanted;
     ticket = u_axi.read_start(ADDR_TOKENS);
     u_axi.read_wait(ticket, value, resp);
-    first = u_axi.read_cycle_of[ticket] - longint'(STAGE_COMMIT_B);
-    low = model.tokens_at(first);
-    high = model.tokens_at(cycle - longint'(STAGE_COMMIT_B));
-    if (low > high) begin
-      longint unsigned swap;
-      swap = low;
-      low = high;
-      high = swap;
-    end
-    if (resp != RESP_OKAY || longint'(value) < low || longint'(value) > high) begin
-      fail($sformatf("%s: TOKENS reads 0x%08h (resp %0d), model 0x%08h to 0x%08h", what, value,
-                     resp, low, high));
+    wanted = model.tokens_at(u_axi.read_cycle_of[ticket] - longint'(STAGE_COMMIT_B));
+    if (resp != RESP_OKAY || longint'(value) != wanted) begin
+      fail($sformatf("%s: TOKENS reads 0x%08h (resp %0d), model 0x%08h", what, value, resp,
+                     wanted));
     end
   endtask
 
