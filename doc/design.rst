@@ -1,9 +1,9 @@
 Tamarack-MMQG design
 ====================
 
-Tamarack-MMQG holds two blocks, the quote engine and the order-book builder, each with its own
-top and file list. This document describes how the RTL of each produces the behavior that the
-interface specification gives at its ports.
+Tamarack-MMQG holds three blocks, the quote engine, the order-book builder and the pre-trade
+risk gate, each with its own top and file list. This document describes how the RTL of each
+produces the behavior that the interface specification gives at its ports.
 
 Quote engine
 ------------
@@ -1914,3 +1914,335 @@ By the rough count in the synthesis log, about a quarter of the gates serve the 
 lookups of the order table, each a 16-bit read out of the 1,024 epochs, and a sixth are the epoch
 flops themselves. They are the cost of retiring an instrument's orders at a clear without a
 search.
+
+Pre-trade risk gate
+-------------------
+
+The gate is one ordered event pipeline on the same 575 MHz clock as the engine. Requests, acks,
+fills, register commands and kill conversions wait in a small set of entries in the intake,
+which issues the oldest one each cycle. From its issue cycle i an event reads its instrument's
+limit row and state row in i+1, is checked against the limits in i+2 and i+3, is decided and
+applied to the state in the two commit cycles i+3 and i+4, and is written back and handed to its
+output FIFO in i+5. Both RAMs have one read and one write port, so there is no slot structure.
+An event of the same instrument as the one issued in the cycle before waits one cycle, which
+leaves the commit two cycles for each instrument, and the rows committed between an event's read
+and its commit are forwarded into it. With no queueing the first beat of the answer is valid 8
+cycles after the input handshake, against the limit of 10.
+
+Gate units
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Unit
+     - Module
+     - Function
+   * - Intake
+     - ``tmq_risk_intake``
+     - Entries for every input, arrival order, interlock, issue, decode and malformed checks,
+       credit counters and the input readies
+   * - Limits
+     - ``tmq_risk_limits``
+     - Limit RAM, limit writes, price times quantity, stateless checks, thresholds, credit limit
+   * - State
+     - ``tmq_risk_state``, ``tmq_risk_state_commit``, ``tmq_risk_state_release``,
+       ``tmq_risk_state_bucket``
+     - State RAM with forwarding, commit A and B, open notional with its release multipliers,
+       rate bucket
+   * - Output
+     - ``tmq_risk_output``, ``tmq_risk_output_fifo``
+     - Three FIFOs and port registers, reject acks, kill conversion at the request FIFO head,
+       credit return
+   * - Configuration
+     - ``tmq_risk_config``
+     - AXI4-Lite slave, registers, staging, commands, counters, query results
+   * - Top
+     - ``tmq_risk_top``
+     - Reset synchronizer, kill register and the five units
+
+Gate pipeline
+~~~~~~~~~~~~~
+
+Cycles count from the event's issue cycle i. With no queueing an event that handshakes in h is
+issued in h+1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Cycle
+     - Unit
+     - Work
+   * - h
+     - intake
+     - Handshake, beat stored in a free entry of its stream, arrival order recorded, credit
+       taken
+   * - i
+     - intake
+     - Oldest pending entry found, interlock compare with the event issued in i-1, event
+       decoded and registered
+   * - i+1
+     - limits, state
+     - Limit and state RAM read addresses from the issued event, limit row written by a limit
+       command, four 16 x 16 partial products of price and quantity
+   * - i+2
+     - limits, state
+     - Carry-save reduction and final add of the product, collar bounds from the limit row,
+       forward hits against the three rows committed since the read
+   * - i+3
+     - limits, state
+     - Quantity, price and notional checks, long, short and credit thresholds (commit A:
+       forward mux, exposure sum, self-cross compares, open quantity plus q, fill differences,
+       position sum)
+   * - i+4
+     - state
+     - Commit B: threshold compares, first failing reason, new row, add to the open notional,
+       token take or bucket command, release operands, outcome
+   * - i+5
+     - state, output
+     - Row written to the RAM, outcome, counter pulses and query result registered, FIFO
+       written at the end of the cycle
+   * - i+6
+     - output
+     - FIFO head loaded into the port register, or converted under kill
+   * - i+7
+     - output
+     - Beat valid on its port, credit returned when it leaves
+
+Gate storage
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 22 36
+
+   * - Store
+     - Shape at the default size
+     - Kind
+     - Contents
+   * - Limit rows
+     - 1,024 x 210 bits
+     - 32 ``fakeregfile_128x64``
+     - One limit record per instrument
+   * - State rows
+     - 1,024 x 312 bits
+     - 40 ``fakeregfile_128x64``
+     - Position and both sides of each instrument
+   * - Request FIFO
+     - 16 x 128 bits
+     - flops
+     - Passed requests waiting for the port
+   * - Ack FIFO
+     - 32 x 64 bits
+     - flops
+     - Acks and rejects waiting for the port
+   * - Fill FIFO
+     - 16 x 64 bits
+     - flops
+     - Fills waiting for the port
+   * - Intake entries
+     - 8 records
+     - flops
+     - Two requests, two acks, two fills, one command and one conversion waiting for issue
+
+The RAM wrapper picks the register-file macro that needs the fewest tiles. A FIFO of more than
+4,096 bits goes into the wrapper with two head registers in front of it, which no default size
+needs.
+
+Intake
+~~~~~~
+
+Each input stream has two entries, and commands and conversions one each. A beat taken at a
+handshake goes into a free entry of its stream. An 8 x 8 matrix of older bits records the
+arrival order: when an entry is filled, its row marks every entry already pending and every
+entry filled in the same cycle with a lower rank, in the order conversion, ack, fill, command,
+request. The oldest entry is the pending one with no older pending entry, which takes one AND-OR
+per entry rather than a search. The intake issues it into its event register unless its
+instrument equals that of the event in the register, in which case nothing is issued for a
+cycle. Commands that name no instrument carry 0 and take part in the same compare.
+
+Decode is done from the entries before the issue select, so the event register holds the
+decoded event, malformed flag included. A conversion carries a request that passed, so it is
+never malformed.
+
+The input readies are registered. A stream's ready is raised for the next cycle when it will
+have a free entry and credit after this cycle's takes and returns. The request stream needs a
+request credit and an ack credit, and when the ack stream is also being opened, more than one
+ack credit, so that a request and an ack taken in one cycle never share the last one. The
+command port is ready while the command entry is free and the sweep has ended, and the
+conversion port while the conversion entry is free. The output unit converts only into a free
+entry.
+
+Limits
+~~~~~~
+
+The limit RAM is read in i+1 by every event but a command whose instrument is in range,
+although only requests use the row. A limit command writes its record into the RAM in its own i+1. The next event of
+that instrument is issued two cycles later at the earliest and reads the row after the write
+has landed, so the limit RAM needs no forwarding.
+
+The product p * q is split into four 16 x 16 partial products, formed in i+1. In i+2 the two
+outer products share one row, because they do not overlap, so three rows are reduced by one
+carry-save stage and one 64-bit add. The collar bounds reference + collar and reference - collar
+are formed from the row in the same cycle. In i+3 the unit compares q, p and the product with
+the row and forms the three thresholds against which commit B compares: long_limit - q,
+short_limit - q and credit_limit - n. A product of 2^48 or more fails NOTIONAL, which is checked
+before CREDIT, so the credit threshold uses the low 48 bits of the product. The credit limit is
+a register of this unit, loaded by its command in the command's i+3, which is where the
+thresholds of later requests are formed.
+
+State
+~~~~~
+
+The state RAM is read in i+1 by every event that works on a row: requests, acks, fills, kill
+conversions and the position, reset and query commands, unless malformed. The row comes back in
+i+2. Three older events can have committed a row of the same instrument that the read missed:
+the one issued in i-2, whose commit B is in i+2, the one issued in i-3, in its write stage in
+i+2, and the one issued in i-4, whose write lands in i+1 while the RAM returns old data on a
+same-address write. The event issued in i-1 never matches, because of the interlock. In i+2 the
+unit compares the instrument with these three, and in i+3 the forward mux, ahead of every add,
+takes the youngest match from the write register or one of its two older copies.
+
+Commit A in i+3 works out everything that commit B might need from the forwarded row: the
+exposure sum P + O of a bid or O - P of an ask, the self-cross compares against the other
+side's live and flight prices, O + q, the quantity in flight O - L, the differences of L and O
+less the fill with their borrow, and the position plus the fill. Commit B in i+4 only compares
+the exposure with the threshold from the limits, compares G with the credit threshold and the
+token count with one token, picks the first failing reason, selects the new side from the
+prepared sums and saturates the position. An event of the same instrument issued two cycles
+later reaches commit A in the cycle after this commit B and takes the new row from the write
+register, which is the commit loop of two cycles.
+
+Commit B also picks the quantities that the update releases at the prices before it: the live
+quantity released at Lp and the quantity in flight released at Fp. An accepted ack of a replace
+releases the old live quantity and keeps the new order's term, an accepted ack of a new releases
+nothing, and a fill takes from the live quantity first and from the quantity in flight after
+it. A passing new or replace gives its notional to the open notional and takes a token.
+
+Open notional
+~~~~~~~~~~~~~
+
+G is one 60-bit register updated in every cycle by commit B. Its two possible next values, G
+less the release that is due and G plus the request's notional less the release, are added in
+parallel and selected by the pass, so the loop holds one add and a mux. The release of an
+event passes a registered multiplier after commit B: operands in i+5, four 16 x 16 partial
+products for each of the two products in i+6, the products in i+7 and their sum in i+8, then
+one more register. It is subtracted in G's update of i+9, so a request issued in i+6 or later,
+whose commit B is in i+10 or later, sees it, and one issued earlier does not. The flight
+quantity has 33 bits, and its top bit adds the price at 2^32.
+
+Rate bucket
+~~~~~~~~~~~
+
+The token count is a register updated in every cycle by commit B, so it runs 4 cycles behind
+the issue-cycle recurrence of the interface specification. The count plus the refill, with and
+without a token taken, is added in parallel with the compares that decide whether the sum would
+pass the burst. Those compare against limits (the burst less the refill, and that plus one
+token) that are prepared in a register whenever the refill or the burst changes, so the clamp
+sits beside the add and not behind it. A tokens command loads the count directly.
+
+Output and credits
+~~~~~~~~~~~~~~~~~~
+
+Each output has a FIFO of exactly its stream's credits (``request_depth``, ``request_depth`` +
+``ack_depth`` and ``fill_depth``) and a port register. A FIFO of more than 4,096 bits would hold
+its entries in the RAM wrapper behind two head registers. The storage is rounded up to a power
+of two, so the pointers wrap by themselves. The FIFO and its port register together never hold
+more entries than their credits, which covers the case in which a kill holds a new or replace at
+the request head with the port register empty.
+
+The outcome in i+5 is sorted into its FIFO. A passed request is written as received, an ack or
+fill as received, and a reject is built from the slot, instrument and side of the outcome with
+status 2 and the reason in bits 7:0. Each port register is loaded from its FIFO head when it is
+empty or its beat leaves in the same cycle.
+
+Credits go back to the intake in the cycle the entry leaves: the request credit when a request
+leaves the port, when a reject of a request is written or when a request is converted (up to
+three a cycle), the ack credit when an ack or reject leaves the ack port or a request leaves the
+request port (up to two), and the fill credit when a fill leaves.
+
+Kill conversion
+~~~~~~~~~~~~~~~
+
+The top registers the OR of ``kill_i`` and the kill register once, and that flop feeds commit B
+and the request FIFO head. While it is high, a new or replace at the head is removed and sent to
+the intake's conversion entry if that entry is free, and a cancel at the head is loaded as
+usual. A new or replace is never loaded into the port register under kill, and the head is never
+converted and loaded in one cycle. The conversion re-enters the pipeline as an event of its own,
+and commit B turns it into a reject with reason KILL that makes the update of a reject (other),
+so its quantity and notional are released through the normal path. Its reject uses the ack
+credit that the request took at its handshake, and it returns no request credit a second time.
+
+Gate verification plan
+~~~~~~~~~~~~~~~~~~~~~~
+
+The gate is verified at its ports against one transaction-level reference model
+(``dv/risk/model``), written from the interface specification without the RTL. The model keeps
+the limit rows, the state rows, G with its release delay, the bucket and the request output
+stage. It takes the handshake cycles that the testbench's monitors record, applies the
+processing order of the interface specification to them, and predicts every pass, reject,
+reason, output beat, read-back and counter. The testbench (``dv/risk/tb``) drives the three
+input streams with bus-functional models, and an order-entry model answers forwarded requests
+after random delays with random statuses and partial fills, fills before acks included, while
+keeping each side's reports in exchange order. The three output sinks apply random
+back-pressure. Every output beat is compared bit for bit, and the output valids are compared
+cycle by cycle with the model's output stage.
+
+The top-level list (``make test-risk``) holds directed tests for every check and reason, the
+state table, the commands and registers, the kill, resets in mid-traffic and in the first cycle
+after a reset, the review cases, and the targets, and random tests spread over all instruments,
+on one instrument, and mixed. One test starts the gate from random flop values. A chain bench
+runs the quote engine, the gate and the engine's order-entry model together.
+
+Concurrent assertions in every unit check the handshakes, the entry order of the intake, the
+forward select, the side invariants of every row written, the release and credit ranges and the
+FIFO fill. A checker bound to the ports (``dv/risk/tb/tmq_risk_props.sv``) states the
+properties that the proofs also state: no bid new or replace leaves the request port when the
+position plus the open buy quantity after it exceeds the long limit, and likewise for asks and
+the short limit; every request gets exactly one answer; at most one request per side is in
+flight through the gate; and no output FIFO overflows. SymbiYosys checks the same four on the
+whole gate at a reduced size, 2 instruments and FIFO depths of 2, through the configuration
+struct.
+
+The coverage run should show the following cases of the gate's test plan, each as a bin of the
+cover module:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Reached when
+   * - Every reason
+     - A reject with each of the 13 reasons, and a pass of a new, a replace and a cancel
+   * - Ack against flight
+     - An ack of each status with the side's flight NONE, NEW, REPLACE and CANCEL
+   * - Fill order
+     - A fill before the ack of a new, and a fill of the old order while a replace is in
+       flight
+   * - Fill overflow
+     - A fill beyond the open quantity, and a fill that saturates the position
+   * - Interlock and forwarding
+     - An event held by the interlock, and a row forwarded from each of the three sources
+   * - Same-cycle handshakes
+     - A request with an ack or fill of its side, a command with a request, and a conversion
+       with an input handshake
+   * - Release delay
+     - A request that fails CREDIT within 6 cycles of a release that would have let it pass
+   * - Kill on a stalled port
+     - A kill while a new or replace is offered with ``req_ready_i`` low, a cancel at the
+       head under kill, and a head waiting for a busy conversion entry
+   * - Full FIFOs
+     - ``req_ready_o`` low for credit while acks and fills pass, and the ack FIFO full
+   * - Commands
+     - A refused command, and a command waiting for a busy command entry
+   * - Bucket
+     - The count clamped at the burst, and a refill, burst or tokens command
+   * - Reset
+     - A reset in mid-traffic, and an access in the first cycle after a reset
+
+The gate's share of the 30 mutants is drawn over its five units (intake, limits, state, output
+and configuration) and kept in the project's mutation table, each row run against the test that
+it names.
