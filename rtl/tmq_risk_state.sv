@@ -33,8 +33,9 @@ module tmq_risk_state
   localparam int unsigned ROW_W = $bits(row_t);
 
   // Rows committed after a RAM read and before the commit: the write register and two older
-  // copies of it, youngest first
-  localparam int unsigned SOURCES = 3;
+  // copies of it, youngest first. They belong to the events issued from two cycles (the
+  // interlock) to STAGE_WRITE - STAGE_READ cycles earlier, whose writes the read missed.
+  localparam int unsigned SOURCES = STAGE_WRITE - STAGE_READ - 1;
   localparam int unsigned PAST = SOURCES - 1;
 
   // Initialization sweep
@@ -305,6 +306,11 @@ module tmq_risk_state
     past_row_q   <= {past_row_q[0], write_row_q};
   end
 
+  // The forwarding below is written for three sources
+  if (SOURCES != 3) begin : g_sources_check
+    $error("tmq_risk_state: forwarding written for three sources");
+  end
+
   // The interlock keeps events of one instrument two cycles apart, so adjacent sources never
   // name the same row and at most one source is taken
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -323,6 +329,16 @@ module tmq_risk_state
 
   assert property (@(posedge clk) disable iff (!rst_ni) write_commit_q |-> write_enable_q)
   else $error("tmq_risk_state: committed row not written");
+
+  // One outcome for every event, in the write stage
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    event_i.valid |-> ##(STAGE_WRITE - STAGE_READ) outcome_o.valid)
+  else $error("tmq_risk_state: event without its outcome");
+
+  assert property (@(posedge clk) disable iff (!rst_ni) outcome_o.valid |-> $past(
+      event_i.valid, STAGE_WRITE - STAGE_READ
+  ))
+  else $error("tmq_risk_state: outcome without an event");
 
   // Known controls
   assert property (@(posedge clk) disable iff (!rst_ni) !$isunknown(

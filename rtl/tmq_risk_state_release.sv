@@ -28,7 +28,8 @@ module tmq_risk_state_release
   // Operand, partial product, product and sum registers come after commit B, and the release
   // is due in G's update of cycle STAGE_COMMIT_B + RELEASE_DELAY - 1 after the event's issue.
   localparam int unsigned RELEASE_STAGES = 4;
-  localparam int unsigned PAD = RELEASE_DELAY - 1 - RELEASE_STAGES;
+  localparam int unsigned RELEASE_DUE = STAGE_COMMIT_B + RELEASE_DELAY - 1;
+  localparam int unsigned PAD = RELEASE_DUE - STAGE_COMMIT_B - RELEASE_STAGES;
 
   // Operands
   logic                                      operand_valid_q;
