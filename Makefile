@@ -40,8 +40,8 @@ RISK_TB_TOP := tmq_risk_tb
 RISK_ONLY_SOURCES = $(filter-out $(shell grep -v '^//' $(RTL_F)),$(shell grep -v '^//' $(RISK_RTL_F)))
 RISK_CHAIN_TB_TOP := tmq_risk_chain_tb
 RISK_CHAIN_SOURCES = -f $(RTL_F) $(RISK_ONLY_SOURCES) -f $(MACROS_F) dv/model/tmq_model_pkg.sv dv/tb/tmq_tb_pkg.sv \
-  dv/tb/tmq_order_entry.sv dv/tb/tmq_axi_master.sv dv/common/tmq_axi_lite_master.sv \
-  dv/risk/chain/tmq_risk_chain_tb.sv
+  dv/tb/tmq_book_source.sv dv/tb/tmq_order_entry.sv dv/tb/tmq_fill_source.sv dv/tb/tmq_axi_master.sv \
+  dv/risk/tb/tmq_risk_props.sv dv/risk/chain/tmq_risk_chain_tb.sv
 
 # Unit testbenches, each top with its sources; the chain benches run the builder into the engine
 # and the engine through the gate
