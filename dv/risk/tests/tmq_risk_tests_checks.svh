@@ -91,9 +91,19 @@ task automatic report_ack(input int unsigned instrument, input side_e side,
                           input ack_status_e status);
   push_ack(make_ack(instrument, side, status));
   settle();
+
+  // Drop the answered request from order entry's list of forwarded ones
+  foreach (u_order_entry.forwarded[n]) begin
+    if (u_order_entry.forwarded[n].slot == {INSTR_W'(instrument), side}) begin
+      u_order_entry.forwarded.delete(n);
+      u_order_entry.forwarded_cycles.delete(n);
+      break;
+    end
+  end
 endtask
 
-task automatic report_fill(input int unsigned instrument, input side_e side, input longint quantity);
+task automatic report_fill(input int unsigned instrument, input side_e side,
+                           input longint quantity);
   push_fill(make_fill(instrument, side, quantity));
   settle();
 endtask
@@ -102,35 +112,52 @@ endtask
 task automatic probe(input req_t request, input reason_e reason, input string what);
   expect_request(request, reason, what);
   if (reason == REASON_NONE && request.kind != REQ_CANCEL) begin
-    report_ack(request.instrument, request.side, ACK_REJECT_OTHER);
+    report_ack(int'(request.instrument), request.side, ACK_REJECT_OTHER);
   end
 endtask
 
 // Compare one side of the model's row with hand-worked values. The live price counts only on
 // a live side, the flight price only with a new or replace in flight.
 function automatic void expect_side(int unsigned instrument, side_e side, bit live, flight_e flight,
-                                   longint unsigned live_quantity, longint unsigned live_price,
-                                   longint unsigned open_quantity,
-                                   longint unsigned flight_price, string what);
+                                    longint unsigned live_quantity, longint unsigned live_price,
+                                    longint unsigned open_quantity, longint unsigned flight_price,
+                                    string what);
+  row_model_t  row;
   side_model_t state;
-  state = model.row(instrument).sides[side];
+  row   = model.row(instrument);
+  state = row.sides[side];
   if (state.live != live || state.flight != flight ||
       longint'(state.live_quantity) != live_quantity ||
       longint'(state.open_quantity) != open_quantity ||
       (live && longint'(state.live_price) != live_price) ||
-      (flight inside {FLIGHT_NEW, FLIGHT_REPLACE} && longint'(state.flight_price) != flight_price)) begin
+      (flight inside {FLIGHT_NEW, FLIGHT_REPLACE} &&
+       longint'(state.flight_price) != flight_price)) begin
     fail($sformatf(
-         "%s: model side live %0b flight %s L %0d Lp %0d O %0d Fp %0d, expected live %0b flight %s L %0d Lp %0d O %0d Fp %0d",
-         what, state.live, state.flight.name(), state.live_quantity, state.live_price,
-         state.open_quantity, state.flight_price, live, flight.name(), live_quantity, live_price,
-         open_quantity, flight_price));
+         "%s: model live %0b flight %s L %0d Lp %0d O %0d Fp %0d, %s%s L %0d Lp %0d O %0d Fp %0d",
+         what,
+         state.live,
+         state.flight.name(),
+         state.live_quantity,
+         state.live_price,
+         state.open_quantity,
+         state.flight_price,
+         live ? "expected live, flight " : "expected not live, flight ",
+         flight.name(),
+         live_quantity,
+         live_price,
+         open_quantity,
+         flight_price
+         ));
   end
 endfunction
 
 function automatic void expect_position(int unsigned instrument, longint position, string what);
-  longint seen;
-  seen = longint'(model.row(instrument).position);
-  if (seen != position) fail($sformatf("%s: model position %0d, expected %0d", what, seen, position));
+  row_model_t row;
+  longint     seen;
+  row  = model.row(instrument);
+  seen = longint'(row.position);
+  if (seen != position)
+    fail($sformatf("%s: model position %0d, expected %0d", what, seen, position));
 endfunction
 
 // Compare the open notional of the model and of the gate with a hand-worked value
@@ -154,8 +181,13 @@ task automatic expect_counter(input counter_e index, input longint unsigned valu
                               input string what);
   logic [31:0] seen;
   if (longint'(model.counters[index]) != value) begin
-    fail($sformatf("%s: model counter %s is %0d, expected %0d", what, index.name(),
-                   model.counters[index], value));
+    fail($sformatf(
+         "%s: model counter %s is %0d, expected %0d",
+         what,
+         index.name(),
+         model.counters[index],
+         value
+         ));
   end
   read_reg(ADDR_COUNTERS + 12'(4 * int'(index)), seen);
   if (longint'(seen) != value) begin
@@ -189,7 +221,7 @@ task automatic test_risk_check_quantity();
   probe(new_request(1, SIDE_ASK, 100, 0), REASON_QUANTITY, "ask of 0");
   set_limit(2, widest_limit());
   probe(new_request(2, SIDE_ASK, 1, 0), REASON_QUANTITY, "ask of 0 under the widest limit");
-  probe(new_request(2, SIDE_ASK, 1, 32'hFFFF_FFFF), REASON_NONE, "ask of 2^32-1 at maximum 2^32-1");
+  probe(new_request(2, SIDE_ASK, 1, 64'hFFFF_FFFF), REASON_NONE, "ask of 2^32-1 at maximum 2^32-1");
   expect_counter(reject_counter(REASON_QUANTITY), 6, "quantity rejects");
   query(1, "instrument 1");
 endtask
@@ -229,9 +261,10 @@ task automatic test_risk_check_price();
   limit.reference = 32'hFFFF_FFF0;
   limit.collar = 32'h100;
   set_limit(3, limit);
-  probe(new_request(3, SIDE_BID, 32'hFFFF_FFFF, 1), REASON_NONE, "bid at 2^32-1 below a 33-bit bound");
-  probe(new_request(3, SIDE_ASK, 32'hFFFF_FEF0, 1), REASON_NONE, "ask at reference - collar");
-  probe(new_request(3, SIDE_ASK, 32'hFFFF_FEEF, 1), REASON_PRICE, "ask one below, high reference");
+  probe(new_request(3, SIDE_BID, 64'hFFFF_FFFF, 1), REASON_NONE,
+        "bid at 2^32-1 below a 33-bit bound");
+  probe(new_request(3, SIDE_ASK, 64'hFFFF_FEF0, 1), REASON_NONE, "ask at reference - collar");
+  probe(new_request(3, SIDE_ASK, 64'hFFFF_FEEF, 1), REASON_PRICE, "ask one below, high reference");
 
   // Leave no legal bid price with reference and collar 0
   limit = directed_limit();
@@ -261,13 +294,14 @@ task automatic test_risk_check_notional();
 
   // Apply the 2^48 rule with the limit at all ones
   set_limit(2, widest_limit());
-  probe(new_request(2, SIDE_BID, 16_777_217, 16_777_215), REASON_NONE, "2^48-1 at the widest limit");
+  probe(new_request(2, SIDE_BID, 16_777_217, 16_777_215), REASON_NONE,
+        "2^48-1 at the widest limit");
   probe(new_request(2, SIDE_BID, 16_777_216, 16_777_216), REASON_NOTIONAL, "2^48 exactly");
   probe(new_request(2, SIDE_ASK, 2, 64'h8000_0000), REASON_NONE, "2^32 at the widest limit");
-  probe(new_request(2, SIDE_ASK, 32'hFFFF_FFFF, 32'hFFFF_FFFF), REASON_NOTIONAL,
+  probe(new_request(2, SIDE_ASK, 64'hFFFF_FFFF, 64'hFFFF_FFFF), REASON_NOTIONAL,
         "product near 2^64");
-  probe(new_request(2, SIDE_ASK, 32'hFFFF_FFFF, 65_537), REASON_NOTIONAL, "just above 2^48");
-  probe(new_request(2, SIDE_ASK, 32'hFFFF_FFFF, 65_536), REASON_NONE, "just below 2^48");
+  probe(new_request(2, SIDE_ASK, 64'hFFFF_FFFF, 65_537), REASON_NOTIONAL, "just above 2^48");
+  probe(new_request(2, SIDE_ASK, 64'hFFFF_FFFF, 65_536), REASON_NONE, "just below 2^48");
   note("2^48 rule checked");
 
   // Reject every order at limit 0
@@ -376,13 +410,13 @@ task automatic test_risk_check_long();
   set_limit(5, widest_limit());
   set_limit(6, widest_limit());
   set_limit(7, widest_limit());
-  expect_request(new_request(5, SIDE_BID, 1, 32'hFFFF_FFFF), REASON_NONE, "2^32-1 at limit 2^32-1");
+  expect_request(new_request(5, SIDE_BID, 1, 64'hFFFF_FFFF), REASON_NONE, "2^32-1 at limit 2^32-1");
   report_ack(5, SIDE_BID, ACK_ACCEPTED);
   expect_request(replace_request(5, SIDE_BID, 1, 1), REASON_LONG, "2^32-1 + 1 above 2^32-1");
   set_position(6, 64'sd140737488355327);
   expect_request(new_request(6, SIDE_BID, 1, 1), REASON_LONG, "bid of 1 at position 2^47-1");
   set_position(7, -64'sd140737488355328);
-  expect_request(new_request(7, SIDE_BID, 1, 32'hFFFF_FFFF), REASON_NONE,
+  expect_request(new_request(7, SIDE_BID, 1, 64'hFFFF_FFFF), REASON_NONE,
                  "bid of 2^32-1 at position -2^47");
   expect_counter(reject_counter(REASON_LONG), 6, "long rejects");
   query(1, "instrument 1");
@@ -428,7 +462,7 @@ task automatic test_risk_check_short();
   set_position(5, -64'sd140737488355328);
   expect_request(new_request(5, SIDE_ASK, 1, 1), REASON_SHORT, "ask of 1 at position -2^47");
   set_position(6, 64'sd140737488355327);
-  expect_request(new_request(6, SIDE_ASK, 1, 32'hFFFF_FFFF), REASON_NONE,
+  expect_request(new_request(6, SIDE_ASK, 1, 64'hFFFF_FFFF), REASON_NONE,
                  "ask of 2^32-1 at position 2^47-1 and short limit 0");
   expect_counter(reject_counter(REASON_SHORT), 5, "short rejects");
   query(1, "instrument 1");
@@ -525,14 +559,17 @@ task automatic test_risk_check_rate();
   end
   for (int n = 1; n < u_source.handshake_cycles.size(); n++) begin
     if (u_source.handshake_cycles[n] != u_source.handshake_cycles[n-1] + 1) begin
-      fail($sformatf("request %0d of the burst taken %0d cycles after the one before", n,
-                     u_source.handshake_cycles[n] - u_source.handshake_cycles[n-1]));
+      fail($sformatf(
+           "request %0d of the burst taken %0d cycles after the one before",
+           n,
+           u_source.handshake_cycles[n] - u_source.handshake_cycles[n-1]
+           ));
     end
   end
   passed = 0;
   for (int n = 0; n < 8; n++) begin
-    expect_request_reason(first + n, (n < 3 || n % 2 == 0) ? REASON_NONE : REASON_RATE,
-                          $sformatf("request %0d of the burst", n));
+    expect_request_reason(first + n, (n < 3 || n % 2 == 0) ? REASON_NONE : REASON_RATE, $sformatf(
+                          "request %0d of the burst", n));
     if (request_reason(first + n) == int'(REASON_NONE)) passed++;
   end
   note($sformatf("burst of 8 at half a token a cycle: %0d passed", passed));
@@ -567,7 +604,8 @@ task automatic test_risk_check_reason_priority();
   request = replace_request(20, SIDE_BID, 111, 10);
   request.slot = request.slot + 2;
   expect_request(request, REASON_MALFORMED, "replace with the slot of instrument 21");
-  expect_request(new_request(20, SIDE_BID, 100, 10), REASON_IN_FLIGHT, "new with a replace in flight");
+  expect_request(new_request(20, SIDE_BID, 100, 10), REASON_IN_FLIGHT,
+                 "new with a replace in flight");
   report_ack(20, SIDE_BID, ACK_REJECT_OTHER);
   expect_open_notional(2_300, "replace rejected");
   set_kill(1'b1);
@@ -653,8 +691,8 @@ endtask
 
 // Malformed requests, acks and fills
 task automatic test_risk_check_malformed();
-  req_t request;
-  ack_t ack;
+  req_t  request;
+  ack_t  ack;
   fill_t fill;
   directed_setup(50, 4);
 

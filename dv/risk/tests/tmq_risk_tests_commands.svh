@@ -3,16 +3,16 @@
 // Requests of one instrument before, during and after its limit write: each must see either
 // the old record or the new one, those taken after the write response the new one
 task automatic limit_write_in_traffic(input int unsigned instrument, input bit enable);
-  limit_t      limit;
-  int          first;
-  int          ticket;
-  int          switches;
-  logic [1:0]  resp;
-  longint      write_cycle;
-  longint      response_cycle;
-  reason_e     old_reason;
-  reason_e     new_reason;
-  int          reason;
+  limit_t        limit;
+  int            first;
+  int            ticket;
+  int            switches;
+  logic    [1:0] resp;
+  longint        write_cycle;
+  longint        response_cycle;
+  reason_e       old_reason;
+  reason_e       new_reason;
+  int            reason;
   old_reason = enable ? REASON_DISABLED : REASON_PRICE;
   new_reason = enable ? REASON_PRICE : REASON_DISABLED;
   limit = directed_limit();
@@ -46,8 +46,12 @@ task automatic limit_write_in_traffic(input int unsigned instrument, input bit e
     if (n > 0 && reason != request_reason(first + n - 1)) switches++;
   end
   if (switches != 1) fail($sformatf("the outcome changed %0d times, expected once", switches));
-  note($sformatf("limit write handshaked in cycle %0d, answered in %0d, %0d requests around it",
-                 write_cycle, response_cycle, u_source.handshake_cycles.size()));
+  note($sformatf(
+       "limit write handshaked in cycle %0d, answered in %0d, %0d requests around it",
+       write_cycle,
+       response_cycle,
+       u_source.handshake_cycles.size()
+       ));
 endtask
 
 task automatic test_risk_cmd_limit_meets_request();
@@ -129,11 +133,11 @@ task automatic test_risk_cmd_query();
   set_position(1023, -64'sd4294967296);
 
   // Open quantity of 2^33 - 2 on the bid at position -2^32
-  expect_request(new_request(1023, SIDE_BID, 1, 32'hFFFF_FFFF), REASON_NONE, "bid of 2^32-1");
+  expect_request(new_request(1023, SIDE_BID, 1, 64'hFFFF_FFFF), REASON_NONE, "bid of 2^32-1");
   report_ack(1023, SIDE_BID, ACK_ACCEPTED);
-  expect_request(replace_request(1023, SIDE_BID, 2, 32'hFFFF_FFFF), REASON_NONE,
+  expect_request(replace_request(1023, SIDE_BID, 2, 64'hFFFF_FFFF), REASON_NONE,
                  "-2^32 + 2 (2^32-1) within 2^32-1");
-  expect_side(1023, SIDE_BID, 1, FLIGHT_REPLACE, 32'hFFFF_FFFF, 1, 64'h1_FFFF_FFFE, 2,
+  expect_side(1023, SIDE_BID, 1, FLIGHT_REPLACE, 64'hFFFF_FFFF, 1, 64'h1_FFFF_FFFE, 2,
               "open quantity past 32 bits");
   query(1023, "instrument 1023");
   read_reg(ADDR_QUERY_SIDE + 12'(4 * QUERY_OPEN_QTY_HI), value);
@@ -193,14 +197,22 @@ endtask
 
 // Commands refused: any command during the initialization sweep, an instrument out of range
 task automatic test_risk_cmd_slverr();
-  logic [11:0] addresses[8];
-  int          tickets[8];
+  logic [11:0] addresses      [8];
+  int          tickets        [8];
   int          stage_ticket;
   int          control_ticket;
-  logic [1:0]  resp;
+  logic [ 1:0] resp;
   logic [31:0] value;
-  addresses = '{ADDR_LIMIT_WRITE, ADDR_POSITION_LOAD, ADDR_RESET, ADDR_QUERY, ADDR_CREDIT_LO,
-               ADDR_REFILL, ADDR_BURST, ADDR_TOKENS};
+  addresses = '{
+      ADDR_LIMIT_WRITE,
+      ADDR_POSITION_LOAD,
+      ADDR_RESET,
+      ADDR_QUERY,
+      ADDR_CREDIT_LO,
+      ADDR_REFILL,
+      ADDR_BURST,
+      ADDR_TOKENS
+  };
 
   // Queue every command while the gate is in reset, so that each lands in the sweep
   fork
@@ -209,7 +221,7 @@ task automatic test_risk_cmd_slverr();
       @(negedge rst_ni);
       step(2);
       foreach (addresses[n]) tickets[n] = u_axi.write_start(addresses[n], 32'd5);
-      stage_ticket = u_axi.write_start(ADDR_LIMIT_MAX_QUANTITY, 32'd1234);
+      stage_ticket   = u_axi.write_start(ADDR_LIMIT_MAX_QUANTITY, 32'd1234);
       control_ticket = u_axi.write_start(ADDR_CONTROL, 32'd1);
     end
   join
@@ -218,8 +230,12 @@ task automatic test_risk_cmd_slverr();
   foreach (addresses[n]) begin
     u_axi.write_wait(tickets[n], resp);
     if (resp != RESP_SLVERR) begin
-      fail($sformatf("command to 0x%03h in cycle %0d of the sweep answered %0d", addresses[n],
-                     u_axi.write_cycle_of[tickets[n]], resp));
+      fail($sformatf(
+           "command to 0x%03h in cycle %0d of the sweep answered %0d",
+           addresses[n],
+           u_axi.write_cycle_of[tickets[n]],
+           resp
+           ));
     end
     if (u_axi.write_cycle_of[tickets[n]] >= ready_cycle) fail("command not taken in the sweep");
   end
@@ -256,29 +272,52 @@ task automatic test_risk_cmd_registers();
   logic [31:0] written[12];
   logic [11:0] staged[12];
   logic [31:0] masks[12];
-  logic [ 1:0] resp;
+  logic [1:0] resp;
   model.keep_decisions = 1'b1;
-  staged = '{ADDR_LIMIT_FLAGS, ADDR_LIMIT_MAX_QUANTITY, ADDR_LIMIT_MAX_NOTIONAL_LO,
-             ADDR_LIMIT_MAX_NOTIONAL_HI, ADDR_LIMIT_REFERENCE, ADDR_LIMIT_COLLAR, ADDR_LIMIT_LONG,
-             ADDR_LIMIT_SHORT, ADDR_POSITION_LO, ADDR_POSITION_HI, ADDR_CREDIT_HI, ADDR_BURST};
-  masks = '{32'h3, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
-            32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF, 32'h0FFF_FFFF, 32'hFFFF};
+  staged = '{
+      ADDR_LIMIT_FLAGS,
+      ADDR_LIMIT_MAX_QUANTITY,
+      ADDR_LIMIT_MAX_NOTIONAL_LO,
+      ADDR_LIMIT_MAX_NOTIONAL_HI,
+      ADDR_LIMIT_REFERENCE,
+      ADDR_LIMIT_COLLAR,
+      ADDR_LIMIT_LONG,
+      ADDR_LIMIT_SHORT,
+      ADDR_POSITION_LO,
+      ADDR_POSITION_HI,
+      ADDR_CREDIT_HI,
+      ADDR_BURST
+  };
+  masks = '{
+      32'h3,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF,
+      32'h0FFF_FFFF,
+      32'hFFFF
+  };
 
   // Write all ones, then a pattern, and read back within each field's width
   foreach (staged[n]) begin
     write_ok(staged[n], 32'hFFFF_FFFF);
     read_reg(staged[n], value);
     if (value != masks[n]) begin
-      fail($sformatf("0x%03h reads 0x%08h after all ones, expected 0x%08h", staged[n], value,
-                     masks[n]));
+      fail($sformatf(
+           "0x%03h reads 0x%08h after all ones, expected 0x%08h", staged[n], value, masks[n]));
     end
     written[n] = 32'hA5C3_5A3C ^ 32'(n);
     write_ok(staged[n], written[n]);
     check_reg(staged[n], $sformatf("0x%03h", staged[n]));
     read_reg(staged[n], value);
     if (value != (written[n] & masks[n])) begin
-      fail($sformatf("0x%03h reads 0x%08h, expected 0x%08h", staged[n], value,
-                     written[n] & masks[n]));
+      fail($sformatf("0x%03h reads 0x%08h, expected 0x%08h", staged[n], value, written[n] & masks[n]
+           ));
     end
   end
   write_ok(ADDR_REFILL, 32'hFFFF_FFFF);
@@ -336,9 +375,9 @@ endtask
 
 // Open notional read in two words: the low word's read latches the high word
 task automatic test_risk_cmd_open_notional_latch();
-  limit_t      limit;
-  logic [31:0] low;
-  logic [31:0] high;
+  limit_t        limit;
+  logic   [31:0] low;
+  logic   [31:0] high;
   directed_setup(95, 1);
   limit = widest_limit();
   set_limit(95, limit);
@@ -355,7 +394,8 @@ task automatic test_risk_cmd_open_notional_latch();
   if (high != 32'h100) fail($sformatf("OPEN_NOTIONAL_HI reads 0x%08h, latched 0x100", high));
   read_reg(ADDR_OPEN_NOTIONAL_LO, low);
   read_reg(ADDR_OPEN_NOTIONAL_HI, high);
-  if (low != 0 || high != 0) fail($sformatf("OPEN_NOTIONAL reads 0x%08h_%08h after release", high, low));
+  if (low != 0 || high != 0)
+    fail($sformatf("OPEN_NOTIONAL reads 0x%08h_%08h after release", high, low));
   expect_open_notional(0, "released");
 endtask
 
@@ -382,16 +422,19 @@ task automatic test_risk_cmd_tokens();
   write_ok(ADDR_TOKENS, 32'h5_0000);
   step(8);
   read_reg(ADDR_TOKENS, value);
-  if (value != 32'h4_0000) fail($sformatf("TOKENS reads 0x%08h, expected the burst 0x00040000", value));
+  if (value != 32'h4_0000)
+    fail($sformatf("TOKENS reads 0x%08h, expected the burst 0x00040000", value));
   check_tokens("clamped to the burst");
 
   // Refill from zero at 1/256 token a cycle, up to a burst of 1
   set_bucket(32'h100, 32'd1, 64'd0);
+  step(4);
   read_reg(ADDR_TOKENS, value);
   step(100);
   read_reg(ADDR_TOKENS, later);
   if (later <= value || later > 32'h1_0000) begin
-    fail($sformatf("TOKENS went from 0x%08h to 0x%08h in about 100 cycles of refill", value, later));
+    fail($sformatf("TOKENS went from 0x%08h to 0x%08h in about 100 cycles of refill", value, later
+         ));
   end
   check_tokens("refilling");
   step(300);

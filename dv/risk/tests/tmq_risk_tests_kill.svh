@@ -2,7 +2,7 @@
 
 // Beats that leave the request port while a test watches
 req_t port_beats[$];
-bit   port_watch = 1'b0;
+bit port_watch = 1'b0;
 
 always @(posedge clk) begin
   if (port_watch && rst_ni && req_out_valid && req_out_ready) port_beats.push_back(req_out);
@@ -74,9 +74,10 @@ task automatic kill_full_fifo(input bit by_register);
   // Twelve news and four cancels fill the gate, four news wait at the input
   for (int unsigned n = 0; n < 16; n++) begin
     if (n % 4 == 2) push_request(cancel_request(first + n / 4, SIDE_ASK));
-    else push_request(new_request(first + n, SIDE_BID, 100 + n, 10));
+    else push_request(new_request(first + n, SIDE_BID, 64'(100 + n), 10));
   end
-  for (int unsigned n = 16; n < 20; n++) push_request(new_request(first + n, SIDE_BID, 100 + n, 10));
+  for (int unsigned n = 16; n < 20; n++)
+    push_request(new_request(first + n, SIDE_BID, 64'(100 + n), 10));
   step(60);
   if (req_in_ready) fail("request input open with the gate full");
   if (u_source.pending() != 4) fail($sformatf("%0d requests wait, expected 4", u_source.pending()));
@@ -99,11 +100,13 @@ task automatic kill_full_fifo(input bit by_register);
     if (port_beats[n].kind == REQ_CANCEL) cancels++;
     else news++;
   end
-  if (port_beats.size() == 0 || port_beats[0].kind != REQ_NEW || port_beats[0].instrument != first) begin
+  if (port_beats.size() == 0 || port_beats[0].kind != REQ_NEW ||
+      int'(port_beats[0].instrument) != first) begin
     fail("the new offered before the kill did not leave first");
   end
   if (news != 1 || cancels != 4) begin
-    fail($sformatf("%0d news and %0d cancels left after the kill, expected 1 and 4", news, cancels));
+    fail($sformatf("%0d news and %0d cancels left after the kill, expected 1 and 4", news, cancels
+         ));
   end
   expect_open_notional(1_000, "only the offered new open");
   expect_side(first + 1, SIDE_BID, 0, FLIGHT_NONE, 0, 0, 0, 0, "converted new released");
@@ -111,8 +114,12 @@ task automatic kill_full_fifo(input bit by_register);
   expect_counter(COUNT_PASSED_NEW, 12, "news passed before the kill");
   expect_counter(COUNT_PASSED_CANCEL, 4, "cancels");
   expect_counter(reject_counter(REASON_KILL), 15, "eleven conversions and four rejects");
-  note($sformatf("kill by %s: %0d news and %0d cancels left, the rest rejected",
-                 by_register ? "register" : "kill_i", news, cancels));
+  note($sformatf(
+       "kill by %s: %0d news and %0d cancels left, the rest rejected",
+       by_register ? "register" : "kill_i",
+       news,
+       cancels
+       ));
 
   // Answer what left, release the kill
   report_ack(first, SIDE_BID, ACK_ACCEPTED);
@@ -147,8 +154,13 @@ task automatic test_risk_kill_release();
   settle();
   port_watch = 1'b0;
   news = port_beats.size();
-  note($sformatf("one-cycle kill: %0d news sent, %0d converted", news,
-                 model.counters[reject_counter(REASON_KILL)]));
+  note($sformatf(
+       "one-cycle kill: %0d news sent, %0d converted",
+       news,
+       model.counters[reject_counter(
+           REASON_KILL
+       )]
+       ));
   if (news + model.counters[reject_counter(REASON_KILL)] != 16) begin
     fail("news sent and converted do not add up to 16");
   end

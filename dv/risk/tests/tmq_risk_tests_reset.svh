@@ -31,12 +31,18 @@ function automatic void push_traffic(int unsigned first, int unsigned count, int
   for (int unsigned n = 0; n < total; n++) begin
     instrument = first + $urandom_range(0, count - 1);
     side = side_e'($urandom_range(0, 1));
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0: push_request(cancel_request(instrument, side));
-      1: push_request(replace_request(instrument, side, side == SIDE_BID ? 99_000 : 101_000,
-                                      $urandom_range(1, 100)));
-      default: push_request(new_request(instrument, side, side == SIDE_BID ? 99_000 : 101_000,
-                                        $urandom_range(1, 100)));
+      1:
+      push_request(
+          replace_request(
+          instrument, side, side == SIDE_BID ? 99_000 : 101_000, 64'($urandom_range(1, 100))));
+      default:
+      push_request(
+          new_request(
+          instrument, side, side == SIDE_BID ? 99_000 : 101_000, 64'($urandom_range(1, 100))));
     endcase
   end
 endfunction
@@ -64,7 +70,7 @@ task automatic test_risk_reset_mid_traffic();
   set_credit(64'h0FFF_FFFF_FFFF_FFFF);
   set_bucket(32'h10000, 32'd64, 64'd64 << 16);
   u_order_entry.fill_before_permille = 300;
-  u_order_entry.fill_after_permille = 500;
+  u_order_entry.fill_after_permille  = 500;
   u_order_entry.set_random(700);
   u_ack_sink.set_random(800);
   push_traffic(0, 32, 400);
@@ -95,7 +101,7 @@ endtask
 task automatic test_risk_reset_first_cycle();
   int          write_ticket;
   int          read_ticket;
-  logic [1:0]  resp;
+  logic [ 1:0] resp;
   logic [31:0] value;
   model.keep_decisions = 1'b1;
   u_order_entry.auto_answer = 1'b0;
@@ -115,7 +121,7 @@ task automatic test_risk_reset_first_cycle();
   push_ack(make_ack(3, SIDE_ASK, ACK_ACCEPTED));
   push_fill(make_fill(3, SIDE_BID, 2));
   write_ticket = u_axi.write_start(ADDR_LIMIT_FLAGS, 32'h1);
-  read_ticket = u_axi.read_start(ADDR_SIZE);
+  read_ticket  = u_axi.read_start(ADDR_SIZE);
   step(5);
   rst_ni = 1'b1;
   wait_ready();
@@ -125,24 +131,40 @@ task automatic test_risk_reset_first_cycle();
   // Each input taken in the first cycle of its ready
   for (int s = 0; s < STREAMS; s++) begin
     if (first_handshake[s] != first_ready[s] || first_ready[s] < 0) begin
-      fail($sformatf("%s input taken in cycle %0d, its ready rose in %0d", stream_name(s),
-                     first_handshake[s], first_ready[s]));
+      fail($sformatf(
+           "%s input taken in cycle %0d, its ready rose in %0d",
+           stream_name(
+               s
+           ),
+           first_handshake[s],
+           first_ready[s]
+           ));
     end
   end
   u_axi.write_wait(write_ticket, resp);
   if (resp != RESP_OKAY || u_axi.write_cycle_of[write_ticket] != 3) begin
-    fail($sformatf("write held through reset taken in cycle %0d with response %0d, expected 3",
-                   u_axi.write_cycle_of[write_ticket], resp));
+    fail($sformatf(
+         "write held through reset taken in cycle %0d with response %0d, expected 3",
+         u_axi.write_cycle_of[write_ticket],
+         resp
+         ));
   end
   u_axi.read_wait(read_ticket, value, resp);
   if (resp != RESP_OKAY || u_axi.read_cycle_of[read_ticket] != 2 || value != CFG.instruments) begin
-    fail($sformatf("read held through reset taken in cycle %0d, data %0d, expected cycle 2",
-                   u_axi.read_cycle_of[read_ticket], value));
+    fail($sformatf(
+         "read held through reset taken in cycle %0d, data %0d, expected cycle 2",
+         u_axi.read_cycle_of[read_ticket],
+         value
+         ));
   end
-  note($sformatf("inputs taken in cycles %0d, %0d and %0d, write in %0d, read in %0d",
-                 first_handshake[STREAM_REQUEST], first_handshake[STREAM_ACK],
-                 first_handshake[STREAM_FILL],
-                 u_axi.write_cycle_of[write_ticket], u_axi.read_cycle_of[read_ticket]));
+  note($sformatf(
+       "inputs taken in cycles %0d, %0d and %0d, write in %0d, read in %0d",
+       first_handshake[STREAM_REQUEST],
+       first_handshake[STREAM_ACK],
+       first_handshake[STREAM_FILL],
+       u_axi.write_cycle_of[write_ticket],
+       u_axi.read_cycle_of[read_ticket]
+       ));
 
   // What each did
   expect_request_reason(0, REASON_DISABLED, "request held through reset");
@@ -154,12 +176,13 @@ endtask
 
 // Ports closed and outputs quiet through the sweep, STATUS read during it
 task automatic test_risk_reset_sweep();
-  logic [31:0] status;
-  int          ticket;
-  logic [1:0]  resp;
-  longint      valid_cycles;
-  longint      released;
+  logic        [31:0] status;
+  int                 ticket;
+  logic        [ 1:0] resp;
+  longint             valid_cycles;
+  int unsigned        waited;
   valid_cycles = 0;
+  waited = 0;
 
   // Reset, and watch every cycle until the inputs open
   @(negedge clk);
@@ -167,23 +190,37 @@ task automatic test_risk_reset_sweep();
   u_axi.abandon();
   step(5);
   rst_ni = 1'b1;
-  released = clock_count;
   ticket = u_axi.read_start(ADDR_STATUS);
-  while (!(req_in_ready && ack_in_ready && fill_in_ready) && clock_count < released + 4000) begin
+  while (!(req_in_ready && ack_in_ready && fill_in_ready) && waited < 4000) begin
     if (req_out_valid || ack_out_valid || fill_out_valid) valid_cycles++;
     step();
+    waited++;
   end
-  if (valid_cycles > 0) fail($sformatf("an output valid was high in %0d cycles of the sweep", valid_cycles));
+  step();
+  if (valid_cycles > 0)
+    fail($sformatf("an output valid was high in %0d cycles of the sweep", valid_cycles));
   u_axi.read_wait(ticket, status, resp);
   if (status[STATUS_INIT_DONE]) fail("STATUS.INIT_DONE high during the sweep");
   for (int s = 0; s < STREAMS; s++) begin
-    if (first_ready[s] < longint'(CFG.instruments) || first_ready[s] > longint'(CFG.instruments) + 16) begin
-      fail($sformatf("%s ready rose in cycle %0d, expected from %0d to %0d", stream_name(s),
-                     first_ready[s], CFG.instruments, CFG.instruments + 16));
+    if (first_ready[s] < longint'(CFG.instruments) ||
+        first_ready[s] > longint'(CFG.instruments) + 16) begin
+      fail($sformatf(
+           "%s ready rose in cycle %0d, expected from %0d to %0d",
+           stream_name(
+               s
+           ),
+           first_ready[s],
+           CFG.instruments,
+           CFG.instruments + 16
+           ));
     end
   end
-  note($sformatf("inputs opened in cycles %0d, %0d and %0d after reset",
-                 first_ready[STREAM_REQUEST], first_ready[STREAM_ACK], first_ready[STREAM_FILL]));
+  note($sformatf(
+       "inputs opened in cycles %0d, %0d and %0d after reset",
+       first_ready[STREAM_REQUEST],
+       first_ready[STREAM_ACK],
+       first_ready[STREAM_FILL]
+       ));
   read_reg(ADDR_STATUS, status);
   if (!status[STATUS_INIT_DONE]) fail("STATUS.INIT_DONE low with the inputs open");
 endtask

@@ -185,14 +185,14 @@ task automatic test_risk_review_g5_notional_overflow();
   expect_request(new_request(178, SIDE_BID, 8_400_000, 100_000_000), REASON_NOTIONAL,
                  "8.4e6 x 1e8");
   expect_request(new_request(178, SIDE_BID, 16_777_216, 16_777_216), REASON_NOTIONAL, "2^48");
-  expect_request(new_request(178, SIDE_ASK, 32'hFFFF_FFFF, 32'hFFFF_FFFF), REASON_NOTIONAL,
+  expect_request(new_request(178, SIDE_ASK, 64'hFFFF_FFFF, 64'hFFFF_FFFF), REASON_NOTIONAL,
                  "(2^32-1)^2");
   expect_open_notional(0, "nothing passed");
 
   // The largest orders that pass
   expect_request(new_request(178, SIDE_BID, 16_777_217, 16_777_215), REASON_NONE, "2^48-1");
-  expect_request(new_request(178, SIDE_ASK, 32'hFFFF_FFFF, 65_536), REASON_NONE, "2^48-2^16");
-  expect_open_notional(64'hFFFF_FFFF_FFFF + 64'hFFFF_0000, "two orders below 2^48");
+  expect_request(new_request(178, SIDE_ASK, 64'hFFFF_FFFF, 65_536), REASON_NONE, "2^48-2^16");
+  expect_open_notional(64'hFFFF_FFFF_FFFF + 64'hFFFF_FFFF_0000, "two orders below 2^48");
   expect_counter(reject_counter(REASON_NOTIONAL), 3, "NOTIONAL rejects");
   query(178, "two large orders");
 endtask

@@ -49,7 +49,7 @@ task automatic test_risk_state_ack_matrix();
   bit              live;
   longint unsigned live_quantity;
   longint unsigned live_price;
-  flight_e         kinds[4];
+  flight_e         kinds         [4];
   directed_setup(60, 16);
   kinds = '{FLIGHT_NEW, FLIGHT_REPLACE, FLIGHT_CANCEL, FLIGHT_NONE};
 
@@ -60,7 +60,8 @@ task automatic test_risk_state_ack_matrix();
       expect_request(new_request(instrument, SIDE_BID, 100, 10), REASON_NONE, "new 10 at 100");
       if (kinds[kind] != FLIGHT_NEW) report_ack(instrument, SIDE_BID, ACK_ACCEPTED);
       if (kinds[kind] == FLIGHT_REPLACE) begin
-        expect_request(replace_request(instrument, SIDE_BID, 102, 6), REASON_NONE, "replace 6 at 102");
+        expect_request(replace_request(instrument, SIDE_BID, 102, 6), REASON_NONE,
+                       "replace 6 at 102");
       end
       if (kinds[kind] == FLIGHT_CANCEL) begin
         expect_request(cancel_request(instrument, SIDE_BID), REASON_NONE, "cancel");
@@ -86,9 +87,8 @@ task automatic test_risk_state_ack_matrix();
         default: live = 1'b1;
       endcase
       live_quantity = !live ? 0 : (kinds[kind] == FLIGHT_REPLACE && status == 0) ? 6 : 10;
-      expect_side(instrument, SIDE_BID, live, FLIGHT_NONE, live_quantity, live_price,
-                  live_quantity, 0, $sformatf("%s answered with status %0d",
-                                                kinds[kind].name(), status));
+      expect_side(instrument, SIDE_BID, live, FLIGHT_NONE, live_quantity, live_price, live_quantity,
+                  0, $sformatf("%s answered with status %0d", kinds[kind].name(), status));
       total += live_quantity * live_price;
       query(instrument, $sformatf("instrument %0d", instrument));
     end
