@@ -69,11 +69,14 @@ task automatic kill_full_fifo(input bit by_register);
   int unsigned news;
   first = 110;
   directed_setup(first, 20);
+  expect_request(new_request(first + 1, SIDE_BID, 90, 5), REASON_NONE, "bid 5 at 90");
+  report_ack(first + 1, SIDE_BID, ACK_ACCEPTED);
   u_order_entry.hold();
 
-  // Twelve news and four cancels fill the gate, four news wait at the input
+  // Eleven news, a replace and four cancels fill the gate, four news wait at the input
   for (int unsigned n = 0; n < 16; n++) begin
     if (n % 4 == 2) push_request(cancel_request(first + n / 4, SIDE_ASK));
+    else if (n == 1) push_request(replace_request(first + n, SIDE_BID, 64'(100 + n), 10));
     else push_request(new_request(first + n, SIDE_BID, 64'(100 + n), 10));
   end
   for (int unsigned n = 16; n < 20; n++)
@@ -81,8 +84,8 @@ task automatic kill_full_fifo(input bit by_register);
   step(60);
   if (req_in_ready) fail("request input open with the gate full");
   if (u_source.pending() != 4) fail($sformatf("%0d requests wait, expected 4", u_source.pending()));
-  expect_open_notional(10 * (12 * 100 + 1 + 3 + 4 + 5 + 7 + 8 + 9 + 11 + 12 + 13 + 15),
-                       "twelve news held");
+  expect_open_notional(450 + 10 * (12 * 100 + 1 + 3 + 4 + 5 + 7 + 8 + 9 + 11 + 12 + 13 + 15),
+                       "eleven news and a replace held");
 
   // Kill with the port still stalled, then open it
   port_beats.delete();
@@ -108,10 +111,12 @@ task automatic kill_full_fifo(input bit by_register);
     fail($sformatf("%0d news and %0d cancels left after the kill, expected 1 and 4", news, cancels
          ));
   end
-  expect_open_notional(1_000, "only the offered new open");
-  expect_side(first + 1, SIDE_BID, 0, FLIGHT_NONE, 0, 0, 0, 0, "converted new released");
+  expect_open_notional(1_000 + 450, "only the offered new and the old bid open");
+  expect_side(first + 1, SIDE_BID, 1, FLIGHT_NONE, 5, 90, 5, 0, "converted replace released");
+  expect_side(first + 3, SIDE_BID, 0, FLIGHT_NONE, 0, 0, 0, 0, "converted new released");
   expect_side(first, SIDE_BID, 0, FLIGHT_NEW, 0, 0, 10, 100, "offered new in flight");
   expect_counter(COUNT_PASSED_NEW, 12, "news passed before the kill");
+  expect_counter(COUNT_PASSED_REPLACE, 1, "replace passed before the kill");
   expect_counter(COUNT_PASSED_CANCEL, 4, "cancels");
   expect_counter(reject_counter(REASON_KILL), 15, "eleven conversions and four rejects");
   note($sformatf(
@@ -125,7 +130,9 @@ task automatic kill_full_fifo(input bit by_register);
   report_ack(first, SIDE_BID, ACK_ACCEPTED);
   for (int unsigned n = 0; n < 4; n++) report_ack(first + n, SIDE_ASK, ACK_REJECT_UNKNOWN);
   drive_kill(by_register, 1'b0);
-  expect_request(new_request(first + 1, SIDE_BID, 101, 10), REASON_NONE, "new after the release");
+  expect_request(new_request(first + 3, SIDE_BID, 103, 10), REASON_NONE, "new after the release");
+  expect_request(replace_request(first + 1, SIDE_BID, 101, 10), REASON_NONE,
+                 "replace after the release");
   query(first, "offered new");
   query(first + 1, "converted new");
 endtask

@@ -1,7 +1,7 @@
 // Risk gate review tests
 
 // Long limit 20, bid 10 at 100 live and a replace of 10 at 101 in flight
-task automatic review_replace_setup(input int unsigned instrument);
+task automatic review_replace_setup(input int unsigned instrument, input longint unsigned base);
   limit_t limit;
   directed_setup(instrument, 1);
   limit = directed_limit();
@@ -12,13 +12,13 @@ task automatic review_replace_setup(input int unsigned instrument);
   expect_request(replace_request(instrument, SIDE_BID, 101, 10), REASON_NONE,
                  "replace 10 at 101, 0 + 10 + 10 at 20");
   expect_side(instrument, SIDE_BID, 1, FLIGHT_REPLACE, 10, 100, 20, 101, "old and new counted");
-  expect_open_notional(2_010, "old and new order");
+  expect_open_notional(base + 2_010, "old and new order");
 endtask
 
 // Four of the old order trade, reported before the replace's ack: the fill comes off the old
 // order and the ack makes live what the new order holds, so the exposure is 4 + 10
 task automatic test_risk_review_g1_fill_before_ack();
-  review_replace_setup(172);
+  review_replace_setup(172, 0);
 
   // Fill of 4 first, then the ack
   report_fill(172, SIDE_BID, 4);
@@ -34,11 +34,22 @@ task automatic test_risk_review_g1_fill_before_ack();
   // The next replace of 10 would reach 24
   expect_request(replace_request(172, SIDE_BID, 102, 10), REASON_LONG, "4 + 10 + 10 above 20");
   expect_open_notional(1_010, "after the reject");
+
+  // Repeat with the ack taken in the cycle after the fill
+  review_replace_setup(179, 1_010);
+  push_fill(make_fill(179, SIDE_BID, 4));
+  push_ack(make_ack(179, SIDE_BID, ACK_ACCEPTED), 1);
+  settle();
+  expect_side(179, SIDE_BID, 1, FLIGHT_NONE, 10, 101, 10, 0, "back to back: new order of 10 live");
+  expect_position(179, 4, "back to back: after the fill");
+  expect_request(replace_request(179, SIDE_BID, 102, 10), REASON_LONG,
+                 "back to back: 4 + 10 + 10 above 20");
+  expect_open_notional(2_020, "10 at 101 on two instruments");
 endtask
 
 // Four trade after the replace's ack: they come off the new order, exposure 4 + 6
 task automatic test_risk_review_g1_fill_after_ack();
-  review_replace_setup(172);
+  review_replace_setup(172, 0);
 
   // Ack first, then the fill of 4
   report_ack(172, SIDE_BID, ACK_ACCEPTED);
@@ -54,6 +65,17 @@ task automatic test_risk_review_g1_fill_after_ack();
   // The next replace of 10 reaches exactly 20
   expect_request(replace_request(172, SIDE_BID, 102, 10), REASON_NONE, "4 + 6 + 10 at 20");
   expect_open_notional(1_626, "6 at 101 and 10 at 102");
+
+  // Repeat with the fill taken in the cycle after the ack
+  review_replace_setup(179, 1_626);
+  push_ack(make_ack(179, SIDE_BID, ACK_ACCEPTED));
+  push_fill(make_fill(179, SIDE_BID, 4), 1);
+  settle();
+  expect_side(179, SIDE_BID, 1, FLIGHT_NONE, 6, 101, 6, 0, "back to back: new order down to 6");
+  expect_position(179, 4, "back to back: after the fill");
+  expect_request(replace_request(179, SIDE_BID, 102, 10), REASON_NONE,
+                 "back to back: 4 + 6 + 10 at 20");
+  expect_open_notional(2 * 1_626, "6 at 101 and 10 at 102 on two instruments");
 endtask
 
 // Fills take the gate's count of a live order to 0; the cancel must still be forwarded, kill

@@ -2,7 +2,7 @@
 
 // New, ack, replace, ack, cancel, ack on one bid, read back after every step
 task automatic test_risk_state_table();
-  directed_setup(30, 1);
+  directed_setup(30, 2);
 
   // New and its ack
   expect_request(new_request(30, SIDE_BID, 100, 10), REASON_NONE, "new 10 at 100");
@@ -38,6 +38,19 @@ task automatic test_risk_state_table();
   expect_counter(COUNT_PASSED_CANCEL, 1, "cancels");
   expect_counter(COUNT_ACKS, 3, "acks");
   note("new, replace and cancel round trips read back");
+
+  // Replace of a side not live passes like a new, and its ack decides
+  expect_request(replace_request(31, SIDE_ASK, 100, 7), REASON_NONE, "replace of an empty ask");
+  expect_side(31, SIDE_ASK, 0, FLIGHT_REPLACE, 0, 0, 7, 100, "replace in flight, nothing live");
+  expect_open_notional(700, "replace in flight");
+  report_ack(31, SIDE_ASK, ACK_REJECT_UNKNOWN);
+  expect_side(31, SIDE_ASK, 0, FLIGHT_NONE, 0, 0, 0, 0, "replace refused as unknown");
+  expect_request(replace_request(31, SIDE_ASK, 100, 7), REASON_NONE,
+                 "replace of an empty ask again");
+  report_ack(31, SIDE_ASK, ACK_ACCEPTED);
+  expect_side(31, SIDE_ASK, 1, FLIGHT_NONE, 7, 100, 7, 0, "replace accepted as a new order");
+  expect_open_notional(700, "replace live");
+  query(31, "replace of an empty side");
 endtask
 
 // Every ack status against every kind in flight, one instrument for each pair. Status 1 on a
@@ -174,11 +187,77 @@ task automatic test_risk_state_fills();
   expect_position(77, -64'sd2147483648, "77: sold 2^31");
   report_fill(77, SIDE_BID, 0);
   expect_counter(COUNT_UNMATCHED, 5 + 1 + 5 + 64'd2147483648, "unmatched after stray fills");
-  expect_counter(COUNT_FILLS, 11, "fills");
-  expect_open_notional(1_200 + 1_010 + 303 + 600 + 720, "after every fill");
+
+  // Wrap UNMATCHED past 2^32 with a second stray fill of 2^31
+  report_fill(77, SIDE_ASK, -64'sd2147483648);
+  expect_position(77, -64'sd4294967296, "77: sold 2^32");
+  expect_counter(COUNT_UNMATCHED, 11, "unmatched wrapped");
+
+  // Take the fill's amount from its side whatever the sign
+  report_fill(71, SIDE_BID, -2);
+  expect_side(71, SIDE_BID, 1, FLIGHT_NONE, 4, 100, 4, 0, "71: sell fill of the bid");
+  expect_position(71, 2, "71: 4 - 2");
+  expect_counter(COUNT_FILLS, 13, "fills");
+  expect_open_notional(1_000 + 1_010 + 303 + 600 + 720, "after every fill");
   for (int unsigned n = 70; n < 80; n++) query(n, $sformatf("instrument %0d", n));
 endtask
 
+// Events of one instrument in consecutive or equal handshake cycles, each seeing the last
+task automatic test_risk_state_back_to_back();
+  limit_t limit;
+  int     first;
+  directed_setup(200, 1);
+  limit = directed_limit();
+  limit.long_limit = 32'd30;
+  limit.self_cross = 1'b1;
+  set_limit(200, limit);
+
+  // Two news on one side back to back
+  first = request_count();
+  push_request(new_request(200, SIDE_BID, 100, 10));
+  push_request(new_request(200, SIDE_BID, 100, 10));
+  settle();
+  expect_request_reason(first, REASON_NONE, "first new");
+  expect_request_reason(first + 1, REASON_IN_FLIGHT, "second new right behind it");
+
+  // The ack and a new in one cycle: the ack goes first
+  first = request_count();
+  push_ack(make_ack(200, SIDE_BID, ACK_ACCEPTED));
+  push_request(new_request(200, SIDE_BID, 100, 5));
+  push_request(new_request(200, SIDE_ASK, 100, 10));
+  push_request(new_request(200, SIDE_ASK, 101, 10));
+  settle();
+  expect_request_reason(first, REASON_LIVE, "new taken with the ack that made the bid live");
+  expect_request_reason(first + 1, REASON_SELF_CROSS, "ask 100 on the bid just live at 100");
+  expect_request_reason(first + 2, REASON_NONE, "ask 101");
+
+  // A fill and a replace in one cycle: the fill goes first
+  first = request_count();
+  push_fill(make_fill(200, SIDE_BID, 4));
+  push_request(replace_request(200, SIDE_BID, 100, 21));
+  push_request(replace_request(200, SIDE_BID, 100, 20));
+  settle();
+  expect_request_reason(first, REASON_LONG, "4 + 6 + 21 above 30");
+  expect_request_reason(first + 1, REASON_NONE, "4 + 6 + 20 at 30");
+  expect_side(200, SIDE_BID, 1, FLIGHT_REPLACE, 6, 100, 26, 100, "bid replace in flight");
+
+  // Fill then ack, and ack then fill, each a cycle apart
+  push_fill(make_fill(200, SIDE_BID, 3));
+  push_ack(make_ack(200, SIDE_BID, ACK_ACCEPTED), 1);
+  settle();
+  push_ack(make_ack(200, SIDE_ASK, ACK_ACCEPTED));
+  push_fill(make_fill(200, SIDE_ASK, -10), 1);
+  settle();
+  expect_side(200, SIDE_BID, 1, FLIGHT_NONE, 20, 100, 20, 0, "bid after fill and ack");
+  expect_side(200, SIDE_ASK, 1, FLIGHT_NONE, 0, 101, 0, 0, "ask after ack and fill");
+  expect_position(200, -3, "4 + 3 - 10");
+  expect_open_notional(2_000, "20 at 100");
+  expect_request(replace_request(200, SIDE_BID, 100, 13), REASON_NONE, "-3 + 20 + 13 at 30");
+  expect_counter(COUNT_UNMATCHED, 0, "nothing unmatched");
+  query(200, "after the back-to-back events");
+endtask
+
 `RISK_TEST("risk_state_table", test_risk_state_table)
+`RISK_TEST("risk_state_back_to_back", test_risk_state_back_to_back)
 `RISK_TEST("risk_state_ack_matrix", test_risk_state_ack_matrix)
 `RISK_TEST("risk_state_fills", test_risk_state_fills)
