@@ -156,6 +156,14 @@ task automatic test_risk_cmd_query();
   if (!value[STATUS_QUERY_DONE]) fail("STATUS.QUERY_DONE low after a query");
   report_ack(1023, SIDE_BID, ACK_ACCEPTED);
   query(1023, "after the replace");
+
+  // Query an instrument while its own events stream through the gate
+  for (int n = 0; n < 40; n++) push_fill(make_fill(1021, side_e'(n % 2), n % 2 == 0 ? 1 : -2));
+  step(20);
+  query(1021, "instrument 1021 in traffic");
+  settle();
+  query(1021, "instrument 1021 after traffic");
+  expect_position(1021, -20, "twenty buys of 1 and sales of 2");
 endtask
 
 // Counters through traffic, then cleared
@@ -193,6 +201,22 @@ task automatic test_risk_cmd_counters();
   expect_request(new_request(95, SIDE_BID, 100, 0), REASON_QUANTITY, "quantity 0 again");
   expect_counter(reject_counter(REASON_QUANTITY), 1, "quantity rejects after the clear");
   expect_counter(COUNT_PASSED_NEW, 0, "news after the clear");
+
+  // Clear in the middle of a stream of rejects: fewer counted than sent, as the model says
+  for (int n = 0; n < 60; n++) push_request(new_request(95 + n % 2, SIDE_BID, 100, 0));
+  step(40);
+  clear_counters();
+  settle();
+  check_registers("after a clear in traffic");
+  if (model.counters[reject_counter(REASON_QUANTITY)] >= 60) begin
+    fail("the clear in traffic cleared nothing");
+  end
+  note($sformatf(
+       "%0d of 60 rejects counted after the clear in traffic",
+       model.counters[reject_counter(
+           REASON_QUANTITY
+       )]
+       ));
 endtask
 
 // Commands refused: any command during the initialization sweep, an instrument out of range

@@ -257,7 +257,57 @@ task automatic test_risk_state_back_to_back();
   query(200, "after the back-to-back events");
 endtask
 
+// Events of one instrument with 0 to 5 events of other instruments between them, so that each
+// reaches the first through a different forwarding distance
+task automatic test_risk_state_forwarding();
+  limit_t      limit;
+  int unsigned instrument;
+  int          first;
+  directed_setup(210, 6);
+  limit = directed_limit();
+  limit.long_limit = 32'd30;
+  set_limits(210, 6, limit);
+
+  for (int unsigned gap = 0; gap < 6; gap++) begin
+    instrument = 210 + gap;
+
+    // New, others, new on the side in flight
+    first = request_count();
+    push_request(new_request(instrument, SIDE_BID, 100, 10));
+    for (int unsigned n = 0; n < gap; n++) push_request(new_request(300 + n, SIDE_BID, 100, 1));
+    push_request(new_request(instrument, SIDE_BID, 100, 10));
+    settle();
+    expect_request_reason(first + int'(gap) + 1, REASON_IN_FLIGHT, $sformatf(
+                          "new %0d events behind a new", gap));
+
+    // Ack, others, new on the side just live
+    first = request_count();
+    push_ack(make_ack(instrument, SIDE_BID, ACK_ACCEPTED));
+    for (int unsigned n = 0; n < gap; n++) push_request(new_request(300 + n, SIDE_BID, 100, 1));
+    push_request(new_request(instrument, SIDE_BID, 100, 10));
+    settle();
+    expect_request_reason(first + int'(gap), REASON_LIVE, $sformatf(
+                          "new %0d events behind the ack", gap));
+
+    // Fill, others, replaces against the long limit
+    first = request_count();
+    push_fill(make_fill(instrument, SIDE_BID, 4));
+    for (int unsigned n = 0; n < gap; n++) push_request(new_request(300 + n, SIDE_BID, 100, 1));
+    push_request(replace_request(instrument, SIDE_BID, 100, 21));
+    push_request(replace_request(instrument, SIDE_BID, 100, 20));
+    settle();
+    expect_request_reason(first + int'(gap), REASON_LONG, $sformatf(
+                          "4 + 6 + 21 above 30, %0d events behind the fill", gap));
+    expect_request_reason(first + int'(gap) + 1, REASON_NONE, "4 + 6 + 20 at 30");
+    expect_side(instrument, SIDE_BID, 1, FLIGHT_REPLACE, 6, 100, 26, 100, $sformatf(
+                "instrument %0d", instrument));
+    query(instrument, $sformatf("instrument %0d", instrument));
+  end
+  expect_open_notional(6 * (600 + 2_000), "six bids of 6 with replaces of 20");
+endtask
+
 `RISK_TEST("risk_state_table", test_risk_state_table)
+`RISK_TEST("risk_state_forwarding", test_risk_state_forwarding)
 `RISK_TEST("risk_state_back_to_back", test_risk_state_back_to_back)
 `RISK_TEST("risk_state_ack_matrix", test_risk_state_ack_matrix)
 `RISK_TEST("risk_state_fills", test_risk_state_fills)
