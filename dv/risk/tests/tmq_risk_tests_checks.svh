@@ -575,6 +575,66 @@ task automatic test_risk_check_rate();
   note($sformatf("burst of 8 at half a token a cycle: %0d passed", passed));
   check_tokens("after the burst");
   expect_counter(reject_counter(REASON_RATE), 7, "rate rejects");
+
+  // Burst 0 stops every request whatever the refill
+  set_bucket(32'h1_0000, 32'd0, 64'h1_0000);
+  step(10);
+  expect_request(new_request(26, SIDE_ASK, 100, 1), REASON_RATE, "burst 0");
+
+  // TOKENS above a burst of 0 holds for the one cycle after the command
+  bucket_command_in_stream(ADDR_TOKENS, 32'h3_0000, 1'b0, "TOKENS of 3 with burst 0");
+
+  // A lowered burst takes effect a cycle after the command
+  set_bucket(32'h1_0000, 32'd4, 64'h4_0000);
+  bucket_command_in_stream(ADDR_BURST, 32'd0, 1'b1, "BURST lowered from 4 to 0");
+endtask
+
+// Send a request every cycle with a bucket command among them. The requests issued before the
+// command all pass or all fail, and of those after it exactly the first one passes.
+task automatic bucket_command_in_stream(input logic [11:0] address, input logic [31:0] data,
+                                        input bit pass_before, input string what);
+  int               ticket;
+  int               start;
+  int               command_at;
+  logic       [1:0] resp;
+  row_model_t       row;
+  start = model.decisions.size();
+  for (int n = 0; n < 16; n++) push_request(new_request(24 + n, SIDE_ASK, 100, 1));
+  step(8);
+  ticket = u_axi.write_start(address, data);
+  u_axi.write_wait(ticket, resp);
+  settle();
+
+  // Find the command among the decisions and check the requests around it
+  command_at = -1;
+  for (int n = start; n < model.decisions.size(); n++) begin
+    if (model.decisions[n].source == SOURCE_COMMAND) command_at = n;
+  end
+  if (command_at <= start || command_at + 1 >= model.decisions.size()) begin
+    fail($sformatf("%s: the command did not land among the requests", what));
+    return;
+  end
+  for (int n = start; n < model.decisions.size(); n++) begin
+    if (model.decisions[n].source != SOURCE_REQUEST) continue;
+    if (model.decisions[n].passed != (n < command_at ? pass_before : n == command_at + 1)) begin
+      fail($sformatf(
+           "%s: request %0d decisions after the command %s",
+           what,
+           n - command_at,
+           model.decisions[n].passed ? "passed" : "failed"
+           ));
+    end
+  end
+  if (model.decisions[command_at+1].issue != model.decisions[command_at].issue + 1) begin
+    fail($sformatf("%s: no request issued in the cycle after the command", what));
+  end
+  note($sformatf("%s: command issued after %0d requests", what, command_at - start));
+
+  // Free the asks that passed
+  for (int n = 0; n < 16; n++) begin
+    row = model.row(24 + n);
+    if (row.sides[SIDE_ASK].flight != FLIGHT_NONE) report_ack(24 + n, SIDE_ASK, ACK_REJECT_OTHER);
+  end
 endtask
 
 // Reason order: one bid replace that fails every check, fixed one check at a time
