@@ -176,7 +176,73 @@ task automatic test_risk_kill_release();
   expect_open_notional(100 * news, "news sent are open");
 endtask
 
+// A stream of news one a cycle with the kill raised in its middle: every new issued before the
+// kill is seen at its commit passes, every later one fails KILL
+task automatic kill_timing(input bit by_register);
+  int            start;
+  int            ticket;
+  int            passed;
+  int            killed;
+  logic    [1:0] resp;
+  longint        threshold;
+  reason_e       wanted;
+  directed_setup(230, 40);
+  start = model.decisions.size();
+  for (int unsigned n = 0; n < 40; n++) push_request(new_request(230 + n, SIDE_BID, 100, 1));
+  step(20);
+
+  // kill_i high in cycle k is seen from k+1; a kill write handshaked in w is seen from w+2
+  if (by_register) begin
+    ticket = u_axi.write_start(ADDR_CONTROL, 32'h1);
+    u_axi.write_wait(ticket, resp);
+    threshold = u_axi.write_cycle_of[ticket] + 2 - longint'(STAGE_COMMIT_B);
+  end else begin
+    @(negedge clk);
+    kill = 1'b1;
+    threshold = cycle + 1 - longint'(STAGE_COMMIT_B);
+  end
+  settle();
+
+  // Check each new by its issue cycle
+  passed = 0;
+  killed = 0;
+  for (int n = start; n < model.decisions.size(); n++) begin
+    if (model.decisions[n].source != SOURCE_REQUEST) continue;
+    wanted = model.decisions[n].issue >= threshold ? REASON_KILL : REASON_NONE;
+    if (model.decisions[n].reason != wanted) begin
+      fail($sformatf(
+           "new issued in cycle %0d with the kill seen at commit from issue cycle %0d: %s",
+           model.decisions[n].issue,
+           threshold,
+           model.decisions[n].reason.name()
+           ));
+    end
+    if (wanted == REASON_NONE) passed++;
+    else killed++;
+  end
+  if (passed == 0 || killed == 0)
+    fail($sformatf("kill not inside the stream: %0d passed, %0d killed", passed, killed));
+  note($sformatf(
+       "kill by %s: %0d news passed, %0d failed KILL, %0d converted",
+       by_register ? "register" : "kill_i",
+       passed,
+       killed,
+       model.conversions
+       ));
+  drive_kill(by_register, 1'b0);
+endtask
+
+task automatic test_risk_kill_timing_register();
+  kill_timing(1'b1);
+endtask
+
+task automatic test_risk_kill_timing_input();
+  kill_timing(1'b0);
+endtask
+
 `RISK_TEST("risk_kill_register", test_risk_kill_register)
+`RISK_TEST("risk_kill_timing_register", test_risk_kill_timing_register)
+`RISK_TEST("risk_kill_timing_input", test_risk_kill_timing_input)
 `RISK_TEST("risk_kill_input", test_risk_kill_input)
 `RISK_TEST("risk_kill_full_fifo_register", test_risk_kill_full_fifo_register)
 `RISK_TEST("risk_kill_full_fifo_input", test_risk_kill_full_fifo_input)
