@@ -108,7 +108,7 @@ task automatic test_risk_state_ack_matrix();
   end
   if (total != 9_612) fail($sformatf("hand-worked total %0d, worked out as 9,612", total));
   expect_open_notional(9_612, "sixteen sides");
-  expect_counter(COUNT_PASSED_NEW, 16, "news");
+  expect_counter(COUNT_PASSED_NEW, 24, "news");
   expect_counter(COUNT_PASSED_REPLACE, 4, "replaces");
   expect_counter(COUNT_PASSED_CANCEL, 4, "cancels");
   expect_counter(COUNT_ACKS, 28, "acks");
@@ -306,7 +306,83 @@ task automatic test_risk_state_forwarding();
   expect_open_notional(6 * (600 + 2_000), "six bids of 6 with replaces of 20");
 endtask
 
+// One output stalled at a time: its stream waits, its inputs close once their credit is used,
+// and the other streams go on
+task automatic test_risk_state_output_stalls();
+  longint fills_before;
+  longint acks_before;
+  longint requests_before;
+  directed_setup(240, 16);
+
+  // Ack port held: rejects wait until the ack credit is gone, fills go on
+  u_ack_sink.hold();
+  for (int n = 0; n < 40; n++) push_request(new_request(400 + n % 8, SIDE_BID, 100, 1));
+  fills_before = beats_checked[STREAM_FILL];
+  for (int n = 0; n < 10; n++) push_fill(make_fill(240 + n % 8, SIDE_BID, 1));
+  step(150);
+  if (req_in_ready) fail("request input open with the ack credit used up by rejects");
+
+  // Use up what the gate may keep for acks
+  for (int unsigned n = 0; n < 3; n++) push_ack(make_ack(248 + n, SIDE_BID, ACK_ACCEPTED));
+  step(30);
+  if (ack_in_ready || u_order_entry.pending() < 2) begin
+    fail($sformatf(
+         "ack input open with the ack credit used up, %0d acks wait", u_order_entry.pending()));
+  end
+  if (u_source.pending() < 8) begin
+    fail($sformatf(
+         "%0d requests wait with the ack port held, expected 8 or more", u_source.pending()));
+  end
+  if (beats_checked[STREAM_FILL] - fills_before != 10) fail("fills stopped with the ack port held");
+  u_ack_sink.set_ready();
+  settle();
+  expect_counter(reject_counter(REASON_DISABLED), 40, "rejects after the ack port opened");
+  note("ack port stall done");
+
+  // Fill port held: fills wait, requests and acks go on
+  u_fill_sink.hold();
+  for (int n = 0; n < 24; n++) push_fill(make_fill(240 + n % 8, SIDE_ASK, -1));
+  step(80);
+  if (fill_in_ready) fail("fill input open with the fill FIFO full");
+  acks_before = beats_checked[STREAM_ACK];
+  requests_before = beats_checked[STREAM_REQUEST];
+  for (int unsigned n = 0; n < 8; n++) push_request(new_request(240 + n, SIDE_BID, 100, 1));
+  for (int unsigned n = 0; n < 8; n++) push_ack(make_ack(248 + n, SIDE_BID, ACK_ACCEPTED));
+  step(60);
+  if (beats_checked[STREAM_REQUEST] - requests_before != 8 ||
+      beats_checked[STREAM_ACK] - acks_before != 8) begin
+    fail("requests or acks stopped with the fill port held");
+  end
+  u_fill_sink.set_ready();
+  settle();
+  expect_counter(COUNT_FILLS, 34, "fills after the fill port opened");
+  note("fill port stall done");
+
+  // Request port held: requests wait, acks, fills and rejects go on
+  u_order_entry.hold();
+  for (int unsigned n = 0; n < 16; n++) push_request(new_request(240 + n, SIDE_ASK, 100, 1));
+  push_request(new_request(400, SIDE_BID, 100, 1));
+  step(60);
+  if (req_in_ready || u_source.pending() != 1) begin
+    fail($sformatf("request input open with 16 requests held, %0d wait", u_source.pending()));
+  end
+  acks_before  = beats_checked[STREAM_ACK];
+  fills_before = beats_checked[STREAM_FILL];
+  for (int unsigned n = 0; n < 8; n++) push_ack(make_ack(240 + n, SIDE_BID, ACK_REJECT_OTHER));
+  for (int unsigned n = 0; n < 8; n++) push_fill(make_fill(240 + n, SIDE_ASK, -1));
+  step(60);
+  if (beats_checked[STREAM_ACK] - acks_before != 8 || beats_checked[STREAM_FILL] - fills_before != 8)
+  begin
+    fail("acks or fills stopped with the request port held");
+  end
+  u_order_entry.set_ready();
+  settle();
+  expect_counter(COUNT_PASSED_NEW, 24, "news");
+  note("request port stall done");
+endtask
+
 `RISK_TEST("risk_state_table", test_risk_state_table)
+`RISK_TEST("risk_state_output_stalls", test_risk_state_output_stalls)
 `RISK_TEST("risk_state_forwarding", test_risk_state_forwarding)
 `RISK_TEST("risk_state_back_to_back", test_risk_state_back_to_back)
 `RISK_TEST("risk_state_ack_matrix", test_risk_state_ack_matrix)
