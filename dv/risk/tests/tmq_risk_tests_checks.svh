@@ -703,6 +703,21 @@ task automatic test_risk_check_reason_priority();
   write_ok(ADDR_TOKENS, 32'h1_0000);
   expect_request(request, REASON_NONE, "every check met");
   expect_open_notional(14_200, "credit used up exactly");
+
+  // Ask side: self-cross, short, credit, rate
+  limit.short_limit = 32'd30;
+  set_limit(20, limit);
+  request = replace_request(20, SIDE_ASK, 119, 50);
+  expect_request(request, REASON_SELF_CROSS, "ask 119 on the bid replace at 119");
+  request.price = 120;
+  expect_request(request, REASON_SHORT, "10 + 50 - 0 above 30");
+  request.quantity = 20;
+  expect_request(request, REASON_CREDIT, "14,200 + 2,400 above 14,200");
+  set_credit(64'd16_600);
+  expect_request(request, REASON_RATE, "no token for the ask");
+  write_ok(ADDR_TOKENS, 32'h1_0000);
+  expect_request(request, REASON_NONE, "ask meets every check");
+  expect_open_notional(16_600, "credit used up again");
   query(20, "instrument 20");
   note("every reason reported in priority order");
 endtask

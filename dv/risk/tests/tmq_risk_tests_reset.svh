@@ -104,11 +104,14 @@ task automatic test_risk_reset_first_cycle();
   logic [ 1:0] resp;
   logic [31:0] value;
   model.keep_decisions = 1'b1;
-  u_order_entry.auto_answer = 1'b0;
-  set_limits(3, 1, directed_limit());
-  step(10);
+  set_limits(0, 32, open_limit());
+  set_credit(64'h0FFF_FFFF_FFFF_FFFF);
+  set_bucket(32'h10000, 32'd64, 64'd64 << 16);
+  u_order_entry.fill_after_permille = 500;
+  push_traffic(0, 32, 200);
+  step(100);
 
-  // Reset, and offer a request, an ack, a fill, a write and a read while it is low
+  // Reset in traffic, and offer a request, an ack, a fill, a write and a read while it is low
   @(negedge clk);
   rst_ni = 1'b0;
   u_axi.abandon();
@@ -126,6 +129,7 @@ task automatic test_risk_reset_first_cycle();
   rst_ni = 1'b1;
   wait_ready();
   model.keep_decisions = 1'b1;
+  u_order_entry.auto_answer = 1'b0;
   settle();
 
   // Each input taken in the first cycle of its ready
