@@ -1,0 +1,141 @@
+/* Tamarack-MMQG pre-trade risk gate register map */
+
+#ifndef TMQ_RISK_REGS_H
+#define TMQ_RISK_REGS_H
+
+/* Registers */
+#define TMQ_RISK_REG_CONTROL               0x000u
+#define TMQ_RISK_REG_STATUS                0x004u
+#define TMQ_RISK_REG_SIZE                  0x008u
+#define TMQ_RISK_REG_LIMIT_FLAGS           0x010u
+#define TMQ_RISK_REG_LIMIT_MAX_QUANTITY    0x014u
+#define TMQ_RISK_REG_LIMIT_MAX_NOTIONAL_LO 0x018u
+#define TMQ_RISK_REG_LIMIT_MAX_NOTIONAL_HI 0x01Cu
+#define TMQ_RISK_REG_LIMIT_REFERENCE       0x020u
+#define TMQ_RISK_REG_LIMIT_COLLAR          0x024u
+#define TMQ_RISK_REG_LIMIT_LONG            0x028u
+#define TMQ_RISK_REG_LIMIT_SHORT           0x02Cu
+#define TMQ_RISK_REG_LIMIT_WRITE           0x030u
+#define TMQ_RISK_REG_POSITION_LO           0x040u
+#define TMQ_RISK_REG_POSITION_HI           0x044u
+#define TMQ_RISK_REG_POSITION_LOAD         0x048u
+#define TMQ_RISK_REG_RESET                 0x04Cu
+#define TMQ_RISK_REG_QUERY                 0x050u
+#define TMQ_RISK_REG_QUERY_POSITION_LO     0x060u
+#define TMQ_RISK_REG_QUERY_POSITION_HI     0x064u
+#define TMQ_RISK_REG_QUERY_BID             0x068u
+#define TMQ_RISK_REG_QUERY_ASK             0x080u
+#define TMQ_RISK_REG_CREDIT_LO             0x0A0u
+#define TMQ_RISK_REG_CREDIT_HI             0x0A4u
+#define TMQ_RISK_REG_OPEN_NOTIONAL_LO      0x0A8u
+#define TMQ_RISK_REG_OPEN_NOTIONAL_HI      0x0ACu
+#define TMQ_RISK_REG_REFILL                0x0B0u
+#define TMQ_RISK_REG_BURST                 0x0B4u
+#define TMQ_RISK_REG_TOKENS                0x0B8u
+
+/* CONTROL */
+#define TMQ_RISK_CONTROL_KILL_BIT           0u
+#define TMQ_RISK_CONTROL_CLEAR_COUNTERS_BIT 1u
+#define TMQ_RISK_CONTROL_KILL           (1u << TMQ_RISK_CONTROL_KILL_BIT)
+#define TMQ_RISK_CONTROL_CLEAR_COUNTERS (1u << TMQ_RISK_CONTROL_CLEAR_COUNTERS_BIT)
+
+/* STATUS */
+#define TMQ_RISK_STATUS_INIT_DONE_BIT  0u
+#define TMQ_RISK_STATUS_KILL_BIT       1u
+#define TMQ_RISK_STATUS_QUERY_DONE_BIT 2u
+#define TMQ_RISK_STATUS_INIT_DONE  (1u << TMQ_RISK_STATUS_INIT_DONE_BIT)
+#define TMQ_RISK_STATUS_KILL       (1u << TMQ_RISK_STATUS_KILL_BIT)
+#define TMQ_RISK_STATUS_QUERY_DONE (1u << TMQ_RISK_STATUS_QUERY_DONE_BIT)
+
+/* SIZE */
+#define TMQ_RISK_SIZE_INSTRUMENTS_MASK 0xFFFFu
+
+/* LIMIT_FLAGS */
+#define TMQ_RISK_LIMIT_ENABLED_BIT    0u
+#define TMQ_RISK_LIMIT_SELF_CROSS_BIT 1u
+#define TMQ_RISK_LIMIT_ENABLED    (1u << TMQ_RISK_LIMIT_ENABLED_BIT)
+#define TMQ_RISK_LIMIT_SELF_CROSS (1u << TMQ_RISK_LIMIT_SELF_CROSS_BIT)
+
+/* High words of the 48-bit and 60-bit values */
+#define TMQ_RISK_LIMIT_MAX_NOTIONAL_HI_MASK 0xFFFFu
+#define TMQ_RISK_POSITION_HI_MASK           0xFFFFu
+#define TMQ_RISK_QUERY_POSITION_HI_MASK     0xFFFFu
+#define TMQ_RISK_CREDIT_HI_MASK             0x0FFFFFFFu
+#define TMQ_RISK_OPEN_NOTIONAL_HI_MASK      0x0FFFFFFFu
+
+/* LIMIT_WRITE, POSITION_LOAD, RESET and QUERY: instrument number */
+#define TMQ_RISK_INSTRUMENT_MASK 0x3FFu
+
+/* RESET */
+#define TMQ_RISK_RESET_SIDE_BIT 16u
+#define TMQ_RISK_RESET_SIDE     (1u << TMQ_RISK_RESET_SIDE_BIT)
+
+/* Sides */
+#define TMQ_RISK_SIDE_BID 0u
+#define TMQ_RISK_SIDE_ASK 1u
+
+/* Query result of a side: six words from TMQ_RISK_REG_QUERY_BID or TMQ_RISK_REG_QUERY_ASK */
+#define TMQ_RISK_QUERY_SIDE_WORDS 6u
+#define TMQ_RISK_QUERY_FLAGS        0u
+#define TMQ_RISK_QUERY_LIVE_QTY     1u
+#define TMQ_RISK_QUERY_LIVE_PRICE   2u
+#define TMQ_RISK_QUERY_OPEN_QTY_LO  3u
+#define TMQ_RISK_QUERY_OPEN_QTY_HI  4u
+#define TMQ_RISK_QUERY_FLIGHT_PRICE 5u
+#define TMQ_RISK_REG_QUERY_WORD(side, k) \
+  ((side) ? TMQ_RISK_REG_QUERY_ASK + 4u * (k) : TMQ_RISK_REG_QUERY_BID + 4u * (k))
+
+/* Query FLAGS word */
+#define TMQ_RISK_QUERY_LIVE_BIT     0u
+#define TMQ_RISK_QUERY_FLIGHT_SHIFT 4u
+#define TMQ_RISK_QUERY_FLIGHT_MASK  0x3u
+#define TMQ_RISK_QUERY_LIVE         (1u << TMQ_RISK_QUERY_LIVE_BIT)
+#define TMQ_RISK_QUERY_FLIGHT(v) \
+  (((v) >> TMQ_RISK_QUERY_FLIGHT_SHIFT) & TMQ_RISK_QUERY_FLIGHT_MASK)
+#define TMQ_RISK_QUERY_OPEN_QTY_HI_MASK 0x1u
+
+/* Request in flight on a side */
+#define TMQ_RISK_FLIGHT_NONE    0u
+#define TMQ_RISK_FLIGHT_NEW     1u
+#define TMQ_RISK_FLIGHT_REPLACE 2u
+#define TMQ_RISK_FLIGHT_CANCEL  3u
+
+/* Rate bucket */
+#define TMQ_RISK_REFILL_MASK    0x1FFFFu
+#define TMQ_RISK_BURST_MASK     0xFFFFu
+#define TMQ_RISK_TOKEN_ONE      0x10000u
+
+/* Reject reasons, in bits 7:0 of a reject ack */
+#define TMQ_RISK_REASON_MALFORMED  1u
+#define TMQ_RISK_REASON_IN_FLIGHT  2u
+#define TMQ_RISK_REASON_LIVE       3u
+#define TMQ_RISK_REASON_KILL       4u
+#define TMQ_RISK_REASON_DISABLED   5u
+#define TMQ_RISK_REASON_QUANTITY   6u
+#define TMQ_RISK_REASON_PRICE      7u
+#define TMQ_RISK_REASON_NOTIONAL   8u
+#define TMQ_RISK_REASON_SELF_CROSS 9u
+#define TMQ_RISK_REASON_LONG       10u
+#define TMQ_RISK_REASON_SHORT      11u
+#define TMQ_RISK_REASON_CREDIT     12u
+#define TMQ_RISK_REASON_RATE       13u
+#define TMQ_RISK_REASONS           13u
+
+/* Counters, one 32-bit word each */
+#define TMQ_RISK_REG_COUNTER_BASE 0x100u
+#define TMQ_RISK_REG_COUNTER(i)   (TMQ_RISK_REG_COUNTER_BASE + 4u * (i))
+
+#define TMQ_RISK_COUNTER_PASSED_NEW     0u
+#define TMQ_RISK_COUNTER_PASSED_REPLACE 1u
+#define TMQ_RISK_COUNTER_PASSED_CANCEL  2u
+#define TMQ_RISK_COUNTER_ACKS           3u
+#define TMQ_RISK_COUNTER_FILLS          4u
+#define TMQ_RISK_COUNTER_REJECTS        5u
+#define TMQ_RISK_COUNTER_REJECT(reason) (TMQ_RISK_COUNTER_REJECTS + (reason) - 1u)
+#define TMQ_RISK_COUNTER_ACK_IDLE       18u
+#define TMQ_RISK_COUNTER_ACK_MALFORMED  19u
+#define TMQ_RISK_COUNTER_FILL_MALFORMED 20u
+#define TMQ_RISK_COUNTER_UNMATCHED      21u
+#define TMQ_RISK_COUNTERS               22u
+
+#endif
