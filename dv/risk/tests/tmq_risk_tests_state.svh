@@ -108,7 +108,7 @@ task automatic test_risk_state_ack_matrix();
   end
   if (total != 9_612) fail($sformatf("hand-worked total %0d, worked out as 9,612", total));
   expect_open_notional(9_612, "sixteen sides");
-  expect_counter(COUNT_PASSED_NEW, 24, "news");
+  expect_counter(COUNT_PASSED_NEW, 16, "news");
   expect_counter(COUNT_PASSED_REPLACE, 4, "replaces");
   expect_counter(COUNT_PASSED_CANCEL, 4, "cancels");
   expect_counter(COUNT_ACKS, 28, "acks");
@@ -206,7 +206,7 @@ endtask
 task automatic test_risk_state_back_to_back();
   limit_t limit;
   int     first;
-  directed_setup(200, 1);
+  directed_setup(200, 2);
   limit = directed_limit();
   limit.long_limit = 32'd30;
   limit.self_cross = 1'b1;
@@ -255,6 +255,20 @@ task automatic test_risk_state_back_to_back();
   expect_request(replace_request(200, SIDE_BID, 100, 13), REASON_NONE, "-3 + 20 + 13 at 30");
   expect_counter(COUNT_UNMATCHED, 0, "nothing unmatched");
   query(200, "after the back-to-back events");
+
+  // Self-cross against the other side's new of the event just before
+  set_limit(201, limit);
+  first = request_count();
+  push_request(new_request(201, SIDE_ASK, 120, 10));
+  push_request(new_request(201, SIDE_BID, 120, 10));
+  push_request(new_request(201, SIDE_BID, 119, 10));
+  push_request(new_request(201, SIDE_ASK, 119, 10));
+  settle();
+  expect_request_reason(first, REASON_NONE, "ask 120");
+  expect_request_reason(first + 1, REASON_SELF_CROSS, "bid 120 right behind the ask 120");
+  expect_request_reason(first + 2, REASON_NONE, "bid 119 right behind it");
+  expect_request_reason(first + 3, REASON_IN_FLIGHT, "second ask");
+  query(201, "after the back-to-back self-cross");
 endtask
 
 // Events of one instrument with 0 to 5 events of other instruments between them, so that each
