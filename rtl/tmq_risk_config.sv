@@ -107,82 +107,82 @@ module tmq_risk_config
   localparam int unsigned SIZE_INSTRUMENTS_W = 16;
 
   // Port enable
-  logic                                          enable_q;
+  logic                                             enable_q;
 
   // Write channel
-  logic                                          write_ready_q;
-  logic        [         WORD_W-1:0]             write_word_q;
-  logic        [         DATA_W-1:0]             write_data_q;
-  logic                                          write;
-  logic                                          write_pending;
-  logic                                          bvalid_q;
-  logic        [                1:0]             bresp_q;
+  logic                                             write_ready_q;
+  logic        [         WORD_W-1:0]                write_word_q;
+  logic        [         DATA_W-1:0]                write_data_q;
+  logic                                             write;
+  logic                                             write_pending;
+  logic                                             bvalid_q;
+  logic        [                1:0]                bresp_q;
 
   // Read channel
-  logic                                          read;
-  logic                                          read_pending_q;
-  logic        [         WORD_W-1:0]             read_word_q;
-  logic                                          rvalid_q;
-  logic        [         DATA_W-1:0]             rdata_q;
-  logic        [         DATA_W-1:0]             read_data;
-  logic                                          init_done_q;
-  logic                                          kill_seen_q;
-  logic        [OPEN_NOTIONAL_W-1:0]             open_notional_q;
-  logic        [        TOKEN_W-1:0]             tokens_q;
+  logic                                             read;
+  logic                                             read_pending_q;
+  logic        [         WORD_W-1:0]                read_word_q;
+  logic                                             rvalid_q;
+  logic        [         DATA_W-1:0]                rdata_q;
+  logic        [         DATA_W-1:0]                read_data;
+  logic                                             init_done_q;
+  logic                                             kill_seen_q;
+  logic        [OPEN_NOTIONAL_W-1:0]                open_notional_q;
+  logic        [        TOKEN_W-1:0]                tokens_q;
 
   // Write decode
-  logic                                          hit_control;
-  logic                                          hit_limit_write;
-  logic                                          hit_position_load;
-  logic                                          hit_reset;
-  logic                                          hit_query;
-  logic                                          hit_credit_lo;
-  logic                                          hit_refill;
-  logic                                          hit_burst;
-  logic                                          hit_tokens;
-  logic                                          command;
-  logic                                          names_instrument;
-  logic        [        INSTR_W-1:0]             command_instrument;
-  logic                                          instrument_ok;
-  logic                                          command_ok;
-  logic                                          command_start;
-  logic                                          counters_clear;
+  logic                                             hit_control;
+  logic                                             hit_limit_write;
+  logic                                             hit_position_load;
+  logic                                             hit_reset;
+  logic                                             hit_query;
+  logic                                             hit_credit_lo;
+  logic                                             hit_refill;
+  logic                                             hit_burst;
+  logic                                             hit_tokens;
+  logic                                             command;
+  logic                                             names_instrument;
+  logic        [        INSTR_W-1:0]                command_instrument;
+  logic                                             instrument_ok;
+  logic                                             command_ok;
+  logic                                             command_start;
+  logic                                             counters_clear;
 
   // Registers
-  logic                                          kill_q;
-  limit_t                                        staged_q;
-  logic        [         DATA_W-1:0]             position_low_q;
-  logic        [POSITION_HIGH_W-1:0]             position_high_q;
-  logic        [        INSTR_W-1:0]             query_instrument_q;
-  logic                                          query_done_q;
-  row_t                                          query_row_q;
-  logic        [         DATA_W-1:0]             credit_low_q;
-  logic        [  CREDIT_HIGH_W-1:0]             credit_high_q;
-  logic        [  CREDIT_HIGH_W-1:0]             open_notional_high_q;
-  logic        [       REFILL_W-1:0]             refill_q;
-  logic        [        BURST_W-1:0]             burst_q;
-  logic signed [          POS_W-1:0]             position_load;
+  logic                                             kill_q;
+  limit_t                                           staged_q;
+  logic        [         DATA_W-1:0]                position_low_q;
+  logic        [POSITION_HIGH_W-1:0]                position_high_q;
+  logic        [        INSTR_W-1:0]                query_instrument_q;
+  logic                                             query_done_q;
+  row_t                                             query_row_q;
+  logic        [         DATA_W-1:0]                credit_low_q;
+  logic        [  CREDIT_HIGH_W-1:0]                credit_high_q;
+  logic        [  CREDIT_HIGH_W-1:0]                open_notional_high_q;
+  logic        [       REFILL_W-1:0]                refill_q;
+  logic        [        BURST_W-1:0]                burst_q;
+  logic signed [          POS_W-1:0]                position_load;
 
   // Commands
-  logic                                          cmd_valid_q;
-  cmd_op_e                                       cmd_op_q;
-  logic        [        INSTR_W-1:0]             cmd_instrument_q;
-  side_e                                         cmd_side_q;
-  logic        [        VALUE_W-1:0]             cmd_value_q;
-  logic                                          cmd_taken;
+  logic                                             cmd_valid_q;
+  cmd_op_e                                          cmd_op_q;
+  logic        [        INSTR_W-1:0]                cmd_instrument_q;
+  side_e                                            cmd_side_q;
+  logic        [        VALUE_W-1:0]                cmd_value_q;
+  logic                                             cmd_taken;
 
   // Counters
-  logic        [       COUNTERS-1:0]             count_step;
-  logic        [       COUNTERS-1:0][DATA_W-1:0] count_q;
-  logic        [COUNTER_INDEX_W-1:0]             counter_index;
-  logic        [         DATA_W-1:0]             counter_value;
+  logic        [       COUNTERS-1:0]                count_step;
+  logic        [       COUNTERS-1:0][COUNTER_W-1:0] count_q;
+  logic        [COUNTER_INDEX_W-1:0]                counter_index;
+  logic        [      COUNTER_W-1:0]                counter_value;
 
   // Query result words
-  logic        [  QUERY_INDEX_W-1:0]             query_offset;
-  side_e                                         query_side;
-  logic        [  QUERY_INDEX_W-1:0]             query_word;
-  side_state_t                                   query_side_state;
-  logic        [         DATA_W-1:0]             query_value;
+  logic        [  QUERY_INDEX_W-1:0]                query_offset;
+  side_e                                            query_side;
+  logic        [  QUERY_INDEX_W-1:0]                query_word;
+  side_state_t                                      query_side_state;
+  logic        [         DATA_W-1:0]                query_value;
 
   // Open the port one cycle after reset
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -471,7 +471,7 @@ module tmq_risk_config
   always_comb begin
     read_data = '0;
     if (read_word_q >= WORD_COUNTERS && read_word_q < WORD_COUNTERS + WORD_W'(COUNTERS)) begin
-      read_data = counter_value;
+      read_data = DATA_W'(counter_value);
     end else if (read_word_q >= WORD_QUERY_SIDE &&
                  read_word_q < WORD_QUERY_SIDE + WORD_W'(2 * QUERY_SIDE_WORDS)) begin
       read_data = query_value;
@@ -539,9 +539,9 @@ module tmq_risk_config
     end else begin
       for (int index = 0; index < COUNTERS; index++) begin
         if (index == COUNT_UNMATCHED) begin
-          count_q[index] <= count_q[index] + events_i.unmatched[DATA_W-1:0];
+          count_q[index] <= count_q[index] + events_i.unmatched[COUNTER_W-1:0];
         end else begin
-          count_q[index] <= count_q[index] + DATA_W'(count_step[index]);
+          count_q[index] <= count_q[index] + COUNTER_W'(count_step[index]);
         end
       end
     end
