@@ -2302,7 +2302,8 @@ gate to the source unchanged, and on the way they update the gate's view of ever
 position and open orders, which the checks of later requests use. The gate's records are the
 quote engine's request, ack and fill records bit for bit, so it can be placed between the engine
 and order entry without a change to either. It is a block of its own with its own top
-(``tmq_risk_top``), file list (``rtl/tmq_risk.f``), package (``tmq_risk_pkg``) and registers.
+(``tmq_risk_top``), file list (``rtl/tmq_risk.f``), package (``tmq_risk_pkg``), registers and
+register header (``include/tmq_risk_regs.h``).
 
 All work passes one ordered event pipeline that issues at most one event a cycle. An event is a
 request, an ack, a fill, a register command or a kill conversion (`Gate kill`_). Per-instrument
@@ -3241,7 +3242,9 @@ one-entry command buffer takes it in cycle e, as soon as the buffer is free, and
 command's handshake cycle in `Processing order`_. ``s_axi_bvalid`` rises in e+1 with OKAY. A
 request that handshakes in the cycle in which ``s_axi_bvalid`` rises, or later, is therefore
 issued after the command, and so is one that handshakes in e. Note that the write response of a
-query comes before its result, so poll STATUS bit 2 before you read the results.
+query comes before its result, so poll STATUS bit 2 before you read the results. Wait for the bit
+before you write the next query as well, because the result of an earlier query sets the bit and
+loads the result registers when it arrives, even after a later query has cleared it.
 
 A command gets SLVERR and does nothing when it is written before initialization has ended, or
 when LIMIT_WRITE, POSITION_LOAD, RESET or QUERY names an instrument at or above
@@ -3350,6 +3353,9 @@ The table names the cases where operations meet on one resource.
      - The ack finds nothing in flight and passes as ACK_IDLE.
    * - A QUERY and events of its instrument
      - The result holds every event issued before the query and none after.
+   * - Two queries, the second written before the result of the first
+     - The first result sets STATUS bit 2 and loads the result registers when it arrives, and
+       the second result replaces it later.
    * - A counter clear and an event in one cycle
      - The event is lost to the counters.
    * - Reads of counters, STATUS, query results, G and TOKENS during traffic
