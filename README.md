@@ -203,6 +203,7 @@ other three units at full size.
 | `syn/README.rst` | Layout method, constraints, pass criteria and results per unit. |
 | `include/tmq_regs.h` | Register offsets and fields of the engine for software. |
 | `include/tmq_book_regs.h` | Register offsets and fields of the builder for software. |
+| `include/tmq_risk_regs.h` | Register offsets and fields of the gate for software. |
 
 ## Measured results
 
