@@ -2175,6 +2175,32 @@ and commit B turns it into a reject with reason KILL that makes the update of a 
 so its quantity and notional are released through the normal path. Its reject uses the ack
 credit that the request took at its handshake, and it returns no request credit a second time.
 
+Gate configuration
+~~~~~~~~~~~~~~~~~~
+
+The AXI4-Lite slave handles one write and one read at a time, as the builder's does. It raises
+``awready`` and ``wready`` one cycle after it sees both valids and registers the address and data
+in that cycle, so a write is decoded from flops. A command write that names an instrument in
+range after the sweep loads a command register, which is offered to the intake's command entry
+from the next cycle, and its write response follows in the cycle after the intake takes it. Any
+other write, a refused command included, is answered in the next cycle. No write is taken while
+a command or a response waits, so the staging registers cannot change under a waiting command,
+and the limit record of a limit command is read from them directly rather than copied. The
+values of accepted commands (the queried instrument, CREDIT_LO, REFILL and BURST) are kept only
+for read-back, because the values in use live in the limits and state units.
+
+A read registers its address at the handshake together with samples of the live inputs
+(initialization done, kill_seen, G and the token count), and registers its data one cycle later,
+which gives the wide read multiplexer a cycle of its own. A read of OPEN_NOTIONAL_LO latches the
+high word of the same sample. The query result arrives from the state unit in the query's i+5
+and is held as one row register, which the multiplexer slices into words. The 22 counters take
+the event pulses that the state unit registers in i+5, and UNMATCHED adds the unmatched quantity
+instead of one. A counter clear wins over the pulses of its cycle.
+
+The query done bit is cleared by an accepted query write and set by any query result, so a
+result that is still on its way when a second query is written sets the bit again. The interface
+specification asks software to wait for the bit before the next query for that reason.
+
 Gate verification plan
 ~~~~~~~~~~~~~~~~~~~~~~
 
