@@ -2051,6 +2051,17 @@ The RAM wrapper picks the register-file macro that needs the fewest tiles. A FIF
 4,096 bits goes into the wrapper with two head registers in front of it, which no default size
 needs.
 
+Gate reset and initialization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both RAMs are swept in parallel from the release of the synchronized reset, one row a cycle. The
+limits unit writes zeros, and the state unit writes its write register, which is reset to zero
+and held there through the sweep. Each unit raises its done flag after its last row, and the top
+ANDs the two. The intake opens its streams from the cycle after, and the configuration unit
+refuses commands until then. The top also gates every ready and valid output with the
+synchronized reset, because at power-up with the reset already low there is no clock edge to
+clear the port flops in simulation.
+
 Intake
 ~~~~~~
 
