@@ -273,12 +273,30 @@ task automatic test_risk_cmd_slverr();
   if (!value[STATUS_KILL]) fail("kill written in the sweep not seen");
   set_kill(1'b0);
   expect_side(5, SIDE_BID, 0, FLIGHT_NONE, 0, 0, 0, 0, "nothing reset");
+
+  // Refused commands leave every read as it was
+  foreach (addresses[n]) begin
+    read_reg(addresses[n], value);
+    if (value != 0)
+      fail($sformatf("0x%03h reads 0x%08h after a refused command", addresses[n], value));
+  end
+  read_reg(ADDR_STATUS, value);
+  if (value[STATUS_QUERY_DONE]) fail("STATUS.QUERY_DONE set by a refused query");
   note("eight commands in the sweep refused");
 
-  // The same commands after the sweep are taken
+  // The same commands after the sweep are taken. The write-only ones read 0, and TOKENS has
+  // grown by the refill of 5 a cycle since it was set.
   foreach (addresses[n]) begin
     write_reg(addresses[n], 32'd5, resp);
     if (resp != RESP_OKAY) fail($sformatf("command to 0x%03h answered %0d", addresses[n], resp));
+  end
+  step(8);
+  foreach (addresses[n]) begin
+    read_reg(addresses[n], value);
+    if (addresses[n] inside {ADDR_LIMIT_WRITE, ADDR_POSITION_LOAD, ADDR_RESET} ? value != 0 :
+        addresses[n] == ADDR_TOKENS ? value < 5 : value != 5) begin
+      fail($sformatf("0x%03h reads 0x%08h after a write of 5", addresses[n], value));
+    end
   end
   if (CFG.instruments < 1024) begin
     write_reg(ADDR_LIMIT_WRITE, 32'(CFG.instruments), resp);
