@@ -513,6 +513,52 @@ task automatic test_risk_check_credit();
   expect_counter(reject_counter(REASON_CREDIT), 3, "credit rejects");
 endtask
 
+// Release delay: with the credit used up, a request issued 6 or more cycles after a releasing
+// ack passes and one issued sooner fails CREDIT
+task automatic test_risk_check_credit_release();
+  int     ack_at;
+  int     request_at;
+  longint distance;
+  int     passed;
+  directed_setup(10, 3);
+  set_credit(64'd10_000);
+  expect_request(new_request(11, SIDE_ASK, 50, 100), REASON_NONE, "5,000 of 10,000");
+  passed = 0;
+
+  for (int unsigned gap = 0; gap < 9; gap++) begin
+    expect_request(new_request(10, SIDE_BID, 50, 100), REASON_NONE, "10,000 of 10,000");
+
+    // Ack that releases 5,000, requests of disabled instruments, then a request of 1
+    push_ack(make_ack(10, SIDE_BID, ACK_REJECT_OTHER));
+    for (int unsigned n = 0; n < gap; n++) push_request(new_request(300 + n, SIDE_BID, 100, 1));
+    push_request(new_request(12, SIDE_BID, 1, 1));
+    settle();
+
+    // Find both in issue order and apply the rule to their distance
+    ack_at = -1;
+    request_at = -1;
+    foreach (model.decisions[n]) begin
+      if (model.decisions[n].source == SOURCE_ACK) ack_at = n;
+      if (model.decisions[n].source == SOURCE_REQUEST) request_at = n;
+    end
+    distance = model.decisions[request_at].issue - model.decisions[ack_at].issue;
+    expect_request_reason(request_count() - 1,
+                          distance >= longint'(RELEASE_DELAY) ? REASON_NONE : REASON_CREDIT,
+                          $sformatf("request %0d cycles after the release", distance));
+    note($sformatf(
+         "request issued %0d cycles after the release: %s",
+         distance,
+         model.decisions[request_at].passed ? "passed" : "CREDIT"
+         ));
+    if (model.decisions[request_at].passed) begin
+      passed++;
+      report_ack(12, SIDE_BID, ACK_REJECT_OTHER);
+    end
+  end
+  if (passed == 0 || passed == 9) fail("the gaps did not straddle the release delay");
+  expect_open_notional(5_000, "one order of 5,000 left");
+endtask
+
 // Rate: tokens, the take of a passed request only, refill and burst
 task automatic test_risk_check_rate();
   int first;
@@ -842,6 +888,7 @@ endtask
 `RISK_TEST("risk_check_long", test_risk_check_long)
 `RISK_TEST("risk_check_short", test_risk_check_short)
 `RISK_TEST("risk_check_credit", test_risk_check_credit)
+`RISK_TEST("risk_check_credit_release", test_risk_check_credit_release)
 `RISK_TEST("risk_check_rate", test_risk_check_rate)
 `RISK_TEST("risk_check_reason_priority", test_risk_check_reason_priority)
 `RISK_TEST("risk_check_cancels", test_risk_check_cancels)
