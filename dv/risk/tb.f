@@ -5,5 +5,6 @@ dv/risk/tb/tmq_risk_tb_pkg.sv
 dv/risk/tb/tmq_risk_source.sv
 dv/risk/tb/tmq_risk_order_entry.sv
 dv/risk/tb/tmq_risk_sink.sv
+dv/risk/tb/tmq_risk_props.sv
 dv/common/tmq_axi_lite_master.sv
 dv/risk/tb/tmq_risk_tb.sv

@@ -15,7 +15,7 @@ package tmq_risk_model_pkg;
 
   localparam longint POSITION_MAX = 64'sd140737488355327;
   localparam longint POSITION_MIN = -64'sd140737488355328;
-  localparam longint unsigned TOKEN_ONE = 64'h10000;
+  localparam logic [63:0] TOKEN_ONE = 64'h10000;
 
   // Output streams
   typedef enum int {
@@ -124,7 +124,8 @@ package tmq_risk_model_pkg;
 
   function automatic logic [OPEN_W-1:0] clamp_subtract(logic [OPEN_W-1:0] value,
                                                       logic [OPEN_W-1:0] amount);
-    return value > amount ? value - amount : '0;
+    if (value > amount) return value - amount;
+    return '0;
   endfunction
 
   function automatic logic signed [POS_W-1:0] saturate_position(longint value);
@@ -163,7 +164,7 @@ package tmq_risk_model_pkg;
     logic [OPEN_NOTIONAL_W-1:0] credit_limit;
 
     // Rate bucket: bucket_value is T(bucket_cycle)
-    longint unsigned bucket_value;
+    logic [63:0] bucket_value;
     longint     bucket_cycle;
     logic [REFILL_W-1:0] refill;
     logic [BURST_W-1:0]  burst;
@@ -198,7 +199,7 @@ package tmq_risk_model_pkg;
     // Counters and their updates still to land, with the cycle they land in
     logic [COUNTER_W-1:0] counters[COUNTERS];
     int          count_index[$];
-    longint unsigned count_amount[$];
+    logic [63:0] count_amount[$];
     longint      count_cycle[$];
 
     // Events between handshake and issue, and between issue and commit
@@ -300,6 +301,10 @@ package tmq_risk_model_pkg;
       ack_credits = 0;
       fill_credits = 0;
       conversion_free = 1'b1;
+      requests_taken = 0;
+      requests_forwarded = 0;
+      requests_rejected = 0;
+      conversions = 0;
       decisions.delete();
       last_decision = '{source: SOURCE_REQUEST, serial: -1, passed: 0, reason: REASON_NONE,
                         issue: -1};
@@ -512,18 +517,19 @@ package tmq_risk_model_pkg;
     endfunction
 
     // Bucket at a cycle after the last issued event's next cycle
-    function longint unsigned tokens_at(longint when);
-      longint unsigned limit;
-      longint unsigned value;
-      limit = longint'(burst) << TOKEN_FRAC_W;
+    function logic [63:0] tokens_at(longint when);
+      logic [63:0] limit;
+      logic [63:0] value;
+      limit = {48'd0, burst} << TOKEN_FRAC_W;
       if (when <= bucket_cycle) return bucket_value;
-      value = bucket_value + longint'(when - bucket_cycle) * longint'(refill);
-      return value < limit ? value : limit;
+      value = bucket_value + 64'(when - bucket_cycle) * {47'd0, refill};
+      if (value > limit) value = limit;
+      return value;
     endfunction
 
     // Counters
 
-    function void count(counter_e index, longint unsigned amount, longint when);
+    function void count(counter_e index, logic [63:0] amount, longint when);
       count_index.push_back(int'(index));
       count_amount.push_back(amount);
       count_cycle.push_back(when);
@@ -622,11 +628,13 @@ package tmq_risk_model_pkg;
 
     // Next-cycle bucket after an issue cycle, with the event's take
     function void bucket_next(bit take);
-      longint unsigned limit;
-      longint unsigned value;
-      limit = longint'(burst) << TOKEN_FRAC_W;
-      value = bucket_value - (take ? TOKEN_ONE : 0) + longint'(refill);
-      bucket_value = value < limit ? value : limit;
+      logic [63:0] limit;
+      logic [63:0] value;
+      limit = {48'd0, burst} << TOKEN_FRAC_W;
+      value = bucket_value + {47'd0, refill};
+      if (take) value = value - TOKEN_ONE;
+      if (value > limit) value = limit;
+      bucket_value = value;
       bucket_cycle++;
     endfunction
 
@@ -821,11 +829,12 @@ package tmq_risk_model_pkg;
       end
       previous = rows[fill.instrument].sides[fill.side];
       side = previous;
-      amount = fill.quantity < 0 ? OPEN_W'(-longint'(fill.quantity)) : OPEN_W'(fill.quantity);
+      amount = OPEN_W'(fill.quantity);
+      if (fill.quantity < 0) amount = OPEN_W'(-longint'(fill.quantity));
       side.live_quantity = QTY_W'(clamp_subtract(OPEN_W'(side.live_quantity), amount));
       side.open_quantity = clamp_subtract(side.open_quantity, amount);
       taken = previous.open_quantity - side.open_quantity;
-      if (amount > taken) count(COUNT_UNMATCHED, longint'(amount - taken), land);
+      if (amount > taken) count(COUNT_UNMATCHED, 64'(amount - taken), land);
       rows[fill.instrument].sides[fill.side] = side;
       rows[fill.instrument].position =
           saturate_position(longint'(rows[fill.instrument].position) + longint'(fill.quantity));
@@ -873,7 +882,7 @@ package tmq_risk_model_pkg;
 
       // Bucket commands act on the next cycle's value
       if (command.op == CMD_TOKENS) begin
-        bucket_value = longint'(command.value[TOKEN_W-1:0]);
+        bucket_value = {32'd0, command.value[TOKEN_W-1:0]};
         bucket_cycle++;
       end else begin
         bucket_next(1'b0);

@@ -137,6 +137,55 @@ module tmq_risk_tb;
       .s_axi_rresp  (rresp)
   );
 
+  // Port properties
+  tmq_risk_props #(
+      .CFG   (CFG),
+      .req_t (req_t),
+      .ack_t (ack_t),
+      .fill_t(fill_t)
+  ) u_props (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (req_in_valid),
+      .req_ready_o  (req_in_ready),
+      .req_i        (req_in),
+      .req_valid_o  (req_out_valid),
+      .req_ready_i  (req_out_ready),
+      .req_o        (req_out),
+      .ack_valid_i  (ack_in_valid),
+      .ack_ready_o  (ack_in_ready),
+      .ack_i        (ack_in),
+      .ack_valid_o  (ack_out_valid),
+      .ack_ready_i  (ack_out_ready),
+      .ack_o        (ack_out),
+      .fill_valid_i (fill_in_valid),
+      .fill_ready_o (fill_in_ready),
+      .fill_i       (fill_in),
+      .fill_valid_o (fill_out_valid),
+      .fill_ready_i (fill_out_ready),
+      .fill_o       (fill_out),
+      .kill_i       (kill),
+      .s_axi_awvalid(awvalid),
+      .s_axi_awready(awready),
+      .s_axi_awaddr (awaddr),
+      .s_axi_awprot (awprot),
+      .s_axi_wvalid (wvalid),
+      .s_axi_wready (wready),
+      .s_axi_wdata  (wdata),
+      .s_axi_wstrb  (wstrb),
+      .s_axi_bvalid (bvalid),
+      .s_axi_bready (bready),
+      .s_axi_bresp  (bresp),
+      .s_axi_arvalid(arvalid),
+      .s_axi_arready(arready),
+      .s_axi_araddr (araddr),
+      .s_axi_arprot (arprot),
+      .s_axi_rvalid (rvalid),
+      .s_axi_rready (rready),
+      .s_axi_rdata  (rdata),
+      .s_axi_rresp  (rresp)
+  );
+
   // Bus-functional models
   tmq_risk_source u_source (
       .clk           (clk),
@@ -593,11 +642,11 @@ module tmq_risk_tb;
     int              ticket;
     logic     [31:0] value;
     logic     [ 1:0] resp;
-    longint unsigned wanted;
+    logic     [63:0] wanted;
     ticket = u_axi.read_start(ADDR_TOKENS);
     u_axi.read_wait(ticket, value, resp);
     wanted = model.tokens_at(u_axi.read_cycle_of[ticket] - longint'(STAGE_COMMIT_B));
-    if (resp != RESP_OKAY || longint'(value) != wanted) begin
+    if (resp != RESP_OKAY || {32'd0, value} != wanted) begin
       fail($sformatf("%s: TOKENS reads 0x%08h (resp %0d), model 0x%08h", what, value, resp,
                      wanted));
     end
