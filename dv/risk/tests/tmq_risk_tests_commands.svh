@@ -13,6 +13,8 @@ task automatic limit_write_in_traffic(input int unsigned instrument, input bit e
   reason_e       old_reason;
   reason_e       new_reason;
   int            reason;
+  int            start;
+  bit            command_seen;
   old_reason = enable ? REASON_DISABLED : REASON_PRICE;
   new_reason = enable ? REASON_PRICE : REASON_DISABLED;
   limit = directed_limit();
@@ -25,6 +27,7 @@ task automatic limit_write_in_traffic(input int unsigned instrument, input bit e
   u_source.keep_history = 1'b1;
   u_source.handshake_cycles.delete();
   first = request_count();
+  start = model.decisions.size();
   for (int n = 0; n < 60; n++) push_request(new_request(instrument, side_e'(n % 2), 0, 1));
   step(30);
   ticket = u_axi.write_start(ADDR_LIMIT_WRITE, 32'(instrument));
@@ -46,6 +49,22 @@ task automatic limit_write_in_traffic(input int unsigned instrument, input bit e
     if (n > 0 && reason != request_reason(first + n - 1)) switches++;
   end
   if (switches != 1) fail($sformatf("the outcome changed %0d times, expected once", switches));
+
+  // In issue order, the command splits the old record from the new one exactly
+  command_seen = 1'b0;
+  for (int n = start; n < model.decisions.size(); n++) begin
+    if (model.decisions[n].source == SOURCE_COMMAND) command_seen = 1'b1;
+    if (model.decisions[n].source == SOURCE_REQUEST &&
+        model.decisions[n].reason != (command_seen ? new_reason : old_reason)) begin
+      fail($sformatf(
+           "request issued in cycle %0d %s the limit write: %s",
+           model.decisions[n].issue,
+           command_seen ? "after" : "before",
+           model.decisions[n].reason.name()
+           ));
+    end
+  end
+  if (!command_seen) fail("limit write not seen among the requests");
   note($sformatf(
        "limit write handshaked in cycle %0d, answered in %0d, %0d requests around it",
        write_cycle,
