@@ -440,7 +440,15 @@ module tmq_risk_config
 
   // Select a counter
   assign counter_index = COUNTER_INDEX_W'(read_word_q - WORD_COUNTERS);
-  assign counter_value = count_q[counter_index];
+
+  always_comb begin
+    counter_value = '0;
+    for (int index = 0; index < COUNTERS; index++) begin
+      if (counter_index == COUNTER_INDEX_W'(index)) begin
+        counter_value = count_q[index];
+      end
+    end
+  end
 
   // Select a word of a queried side
   assign query_offset = QUERY_INDEX_W'(read_word_q - WORD_QUERY_SIDE);
