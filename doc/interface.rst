@@ -3332,6 +3332,11 @@ The table names the cases where operations meet on one resource.
    * - A CREDIT_LO, REFILL, BURST or TOKENS write and a request
      - As for a limit write, with the bucket's cycle rules in `Rate bucket`_. These commands
        carry instrument 0 and take part in the interlock with events of instrument 0.
+   * - A passed request waiting for a stalled request port, and a later request of its side
+     - The later request fails IN_FLIGHT, and its reject can leave on ``ack_o`` before the
+       earlier request leaves on ``req_o``, because the two output streams are independent. A
+       reject names only its slot, so a source that keeps one request in flight per side never
+       has to tell the two apart.
    * - A kill conversion and an input handshake in one cycle
      - The conversion is issued first.
    * - The kill and a stalled request port
