@@ -2230,7 +2230,10 @@ cycle by cycle with the model's output stage.
 The top-level list (``make test-risk``) holds directed tests for every check and reason, the
 state table, the commands and registers, the kill, resets in mid-traffic and in the first cycle
 after a reset, the review cases, and the targets, and random tests spread over all instruments,
-on one instrument, and mixed. One test starts the gate from random flop values. A chain bench
+on one instrument, and mixed. One test starts the gate from random flop values. A second build
+of the testbench at 40 instruments and depths of 4 (define ``TMQ_RISK_SMALL``) reaches the cases
+of an instrument at or above the count and keeps the FIFOs and credits full, and the tests that
+need it carry the option ``small`` in the list. A chain bench
 runs the quote engine, the gate and the engine's order-entry model together.
 
 Concurrent assertions in every unit check the handshakes, the entry order of the intake, the
@@ -2280,6 +2283,6 @@ cover module:
    * - Reset
      - A reset in mid-traffic, and an access in the first cycle after a reset
 
-The gate's share of the 30 mutants is drawn over its five units (intake, limits, state, output
-and configuration) and kept in the project's mutation table, each row run against the test that
-it names.
+Thirty mutants of the gate are drawn over its five units (intake, limits, state, output and
+configuration) and kept in the project's mutation table, each row run against the test that it
+names.
