@@ -521,9 +521,11 @@ package tmq_risk_model_pkg;
       logic [63:0] limit;
       logic [63:0] value;
       limit = {48'd0, burst} << TOKEN_FRAC_W;
-      if (when <= bucket_cycle) return bucket_value;
-      value = bucket_value + 64'(when - bucket_cycle) * {47'd0, refill};
-      if (value > limit) value = limit;
+      value = bucket_value;
+      if (when > bucket_cycle) begin
+        value = value + 64'(when - bucket_cycle) * {47'd0, refill};
+        if (value > limit) value = limit;
+      end
       return value;
     endfunction
 
@@ -620,9 +622,13 @@ package tmq_risk_model_pkg;
       release_amount.push_back(old_value - new_value);
     endfunction
 
-    // Bring the bucket to the issue cycle of the event being committed
+    // Bring the bucket to the issue cycle of the event being committed. The value goes through
+    // a local, because Verilator 5.052 returned a wrong sum when the member was read inside the
+    // call and assigned from it in one statement.
     function void bucket_advance(longint issue_cycle);
-      bucket_value = tokens_at(issue_cycle);
+      logic [63:0] value;
+      value = tokens_at(issue_cycle);
+      bucket_value = value;
       bucket_cycle = issue_cycle;
     endfunction
 
