@@ -82,6 +82,7 @@ module tmq_risk_state
   logic                               write_enable_q;
   logic                               write_commit_q;
   logic         [        INDEX_W-1:0] write_index_q;
+  logic         [        INDEX_W-1:0] write_instrument_q;
   row_t                               write_row_q;
   logic                               past_valid_q;
   logic         [        INDEX_W-1:0] past_index_q;
@@ -162,7 +163,7 @@ module tmq_risk_state
   // Check stage: find the rows that the RAM data will miss. The row in commit B now is in the
   // write register at commit A, and the write register moves to the first older copy.
   assign hit_s2[0] = commit_write && INDEX_W'(commit_instrument) == INDEX_W'(event_s2.instrument);
-  assign hit_s2[1] = write_enable_q && write_index_q == INDEX_W'(event_s2.instrument);
+  assign hit_s2[1] = write_commit_q && write_instrument_q == INDEX_W'(event_s2.instrument);
   assign hit_s2[2] = past_valid_q && past_index_q == INDEX_W'(event_s2.instrument);
 
   // Take the youngest hit
@@ -291,18 +292,28 @@ module tmq_risk_state
     end
   end
 
+  // Keep the committed instrument apart from the RAM write address for the forwarding compares.
+  // The address drives every macro, and a copy loaded from commits alone stays a register of its
+  // own in synthesis. The sweep's rows need no forwarding, because the last one is written
+  // before the first event can be issued.
+  always_ff @(posedge clk) begin
+    if (commit_write) begin
+      write_instrument_q <= INDEX_W'(commit_instrument);
+    end
+  end
+
   // Keep the rows of the two writes before the current one. Only the first older write still
   // needs its valid bit and index, for the compare in the check stage.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       past_valid_q <= 1'b0;
     end else begin
-      past_valid_q <= write_enable_q;
+      past_valid_q <= write_commit_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    past_index_q <= write_index_q;
+    past_index_q <= write_instrument_q;
     past_row_q   <= {past_row_q[0], write_row_q};
   end
 
@@ -330,6 +341,10 @@ module tmq_risk_state
   assert property (@(posedge clk) disable iff (!rst_ni) write_commit_q |-> write_enable_q)
   else $error("tmq_risk_state: committed row not written");
 
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    write_commit_q |-> write_instrument_q == write_index_q)
+  else $error("tmq_risk_state: forwarding index differs from the write address");
+
   // One outcome for every event, in the write stage
   assert property (@(posedge clk) disable iff (!rst_ni)
     event_i.valid |-> ##(STAGE_WRITE - STAGE_READ) outcome_o.valid)
@@ -342,7 +357,7 @@ module tmq_risk_state
 
   // Known controls
   assert property (@(posedge clk) disable iff (!rst_ni) !$isunknown(
-      {event_i.valid, write_enable_q, past_valid_q, select_s3, init_done}
+      {event_i.valid, write_enable_q, write_commit_q, past_valid_q, select_s3, init_done}
   ))
   else $error("tmq_risk_state: control unknown");
 
