@@ -37,12 +37,12 @@ package tmq_risk_model_pkg;
 
   // One side as the model holds it
   typedef struct {
-    bit                    live;
-    flight_e               flight;
-    logic [QTY_W-1:0]      live_quantity;
-    logic [PRICE_W-1:0]    live_price;
-    logic [OPEN_W-1:0]     open_quantity;
-    logic [PRICE_W-1:0]    flight_price;
+    bit                 live;
+    flight_e            flight;
+    logic [QTY_W-1:0]   live_quantity;
+    logic [PRICE_W-1:0] live_price;
+    logic [OPEN_W-1:0]  open_quantity;
+    logic [PRICE_W-1:0] flight_price;
   } side_model_t;
 
   typedef struct {
@@ -61,16 +61,16 @@ package tmq_risk_model_pkg;
 
   // Event from its handshake to its commit
   typedef struct {
-    source_e          source;
-    longint           handshake;
-    longint           issue;
-    longint           origin;
-    int               serial;
+    source_e            source;
+    longint             handshake;
+    longint             issue;
+    longint             origin;
+    int                 serial;
     logic [INSTR_W-1:0] instrument;
-    req_t             request;
-    ack_t             ack;
-    fill_t            fill;
-    command_t         command;
+    req_t               request;
+    ack_t               ack;
+    fill_t              fill;
+    command_t           command;
   } event_model_t;
 
   // Beat in an output FIFO or register, with the input handshake that caused it
@@ -123,7 +123,7 @@ package tmq_risk_model_pkg;
   endfunction
 
   function automatic logic [OPEN_W-1:0] clamp_subtract(logic [OPEN_W-1:0] value,
-                                                      logic [OPEN_W-1:0] amount);
+                                                       logic [OPEN_W-1:0] amount);
     if (value > amount) return value - amount;
     return '0;
   endfunction
@@ -151,91 +151,91 @@ package tmq_risk_model_pkg;
   endfunction
 
   class tmq_risk_model;
-    cfg_t cfg;
+    cfg_t                               cfg;
 
     // Per-instrument state and limits
-    row_model_t rows[];
-    limit_t     limits[];
+    row_model_t                         rows                   [];
+    limit_t                             limits                 [];
 
     // Open notional, exact, and releases not yet seen by every later request
-    wide_t      open_notional;
-    longint     release_issue[$];
-    wide_t      release_amount[$];
-    logic [OPEN_NOTIONAL_W-1:0] credit_limit;
+    wide_t                              open_notional;
+    longint                             release_issue          [$       ];
+    wide_t                              release_amount         [$       ];
+    logic         [OPEN_NOTIONAL_W-1:0] credit_limit;
 
     // Rate bucket: bucket_value is T(bucket_cycle)
-    logic [63:0] bucket_value;
-    longint     bucket_cycle;
-    logic [REFILL_W-1:0] refill;
-    logic [BURST_W-1:0]  burst;
+    logic         [               63:0] bucket_value;
+    longint                             bucket_cycle;
+    logic         [       REFILL_W-1:0] refill;
+    logic         [        BURST_W-1:0] burst;
 
     // Registers of the configuration port
-    logic [31:0] staged_flags;
-    logic [31:0] staged_max_quantity;
-    logic [31:0] staged_max_notional_lo;
-    logic [31:0] staged_max_notional_hi;
-    logic [31:0] staged_reference;
-    logic [31:0] staged_collar;
-    logic [31:0] staged_long;
-    logic [31:0] staged_short;
-    logic [31:0] position_lo;
-    logic [31:0] position_hi;
-    logic [31:0] credit_lo;
-    logic [31:0] credit_hi;
-    logic [31:0] refill_register;
-    logic [31:0] burst_register;
-    logic [31:0] query_instrument;
-    logic [31:0] open_notional_hi;
-    bit          kill_register;
-    bit          query_done;
-    row_model_t  query_row;
-    bit          initialized;
+    logic         [               31:0] staged_flags;
+    logic         [               31:0] staged_max_quantity;
+    logic         [               31:0] staged_max_notional_lo;
+    logic         [               31:0] staged_max_notional_hi;
+    logic         [               31:0] staged_reference;
+    logic         [               31:0] staged_collar;
+    logic         [               31:0] staged_long;
+    logic         [               31:0] staged_short;
+    logic         [               31:0] position_lo;
+    logic         [               31:0] position_hi;
+    logic         [               31:0] credit_lo;
+    logic         [               31:0] credit_hi;
+    logic         [               31:0] refill_register;
+    logic         [               31:0] burst_register;
+    logic         [               31:0] query_instrument;
+    logic         [               31:0] open_notional_hi;
+    bit                                 kill_register;
+    bit                                 query_done;
+    row_model_t                         query_row;
+    bit                                 initialized;
 
     // Kill history: kill_seen(c) = kill_i(c-1) or CONTROL.KILL(c-1)
-    bit          kill_input_before;
-    bit          kill_register_before;
-    bit          kill_seen;
+    bit                                 kill_input_before;
+    bit                                 kill_register_before;
+    bit                                 kill_seen;
 
     // Counters and their updates still to land, with the cycle they land in
-    logic [COUNTER_W-1:0] counters[COUNTERS];
-    int          count_index[$];
-    logic [63:0] count_amount[$];
-    longint      count_cycle[$];
+    logic         [      COUNTER_W-1:0] counters               [COUNTERS];
+    int                                 count_index            [$       ];
+    logic         [               63:0] count_amount           [$       ];
+    longint                             count_cycle            [$       ];
 
     // Events between handshake and issue, and between issue and commit
-    event_model_t pending[$];
-    event_model_t pipeline[$];
-    command_t     command_waiting[$];
-    logic [11:0]  command_address[$];
-    logic [31:0]  command_data[$];
-    bit           initialized_before;
-    longint       last_issue_cycle;
-    logic [INSTR_W-1:0] last_issue_instrument;
-    int           serial_count;
+    event_model_t                       pending                [$       ];
+    event_model_t                       pipeline               [$       ];
+    command_t                           command_waiting        [$       ];
+    logic         [               11:0] command_address        [$       ];
+    logic         [               31:0] command_data           [$       ];
+    bit                                 initialized_before;
+    longint                             last_issue_cycle;
+    logic         [        INSTR_W-1:0] last_issue_instrument;
+    int                                 serial_count;
 
     // Output stages
-    beat_t        fifo[STREAMS][$];
-    bit           out_valid[STREAMS];
-    beat_t        out_beat[STREAMS];
-    beat_t        expected[STREAMS][$];
-    bit           conversion_free;
+    beat_t                              fifo                   [STREAMS ] [$];
+    bit                                 out_valid              [STREAMS ];
+    beat_t                              out_beat               [STREAMS ];
+    beat_t                              expected               [STREAMS ] [$];
+    bit                                 conversion_free;
 
     // Credits in use by the model's reckoning, which counts returns no later than the gate can
-    int           request_credits;
-    int           ack_credits;
-    int           fill_credits;
+    int                                 request_credits;
+    int                                 ack_credits;
+    int                                 fill_credits;
 
     // Answers and decisions
-    decision_t    last_decision;
-    decision_t    decisions[$];
-    bit           keep_decisions;
-    int           requests_taken;
-    int           requests_forwarded;
-    int           requests_rejected;
-    int           conversions;
-    longint       cycle;
-    int unsigned  self_errors;
-    string        error_log[$];
+    decision_t                          last_decision;
+    decision_t                          decisions              [$       ];
+    bit                                 keep_decisions;
+    int                                 requests_taken;
+    int                                 requests_forwarded;
+    int                                 requests_rejected;
+    int                                 conversions;
+    longint                             cycle;
+    int unsigned                        self_errors;
+    string                              error_log              [$       ];
 
     function new(cfg_t cfg);
       this.cfg = cfg;
@@ -294,7 +294,7 @@ package tmq_risk_model_pkg;
       for (int s = 0; s < STREAMS; s++) begin
         fifo[s].delete();
         out_valid[s] = 1'b0;
-        out_beat[s] = '{data: '0, available: 0, origin: 0, serial: 0, reject: 0};
+        out_beat[s]  = '{data: '0, available: 0, origin: 0, serial: 0, reject: 0};
         expected[s].delete();
       end
       request_credits = 0;
@@ -306,8 +306,13 @@ package tmq_risk_model_pkg;
       requests_rejected = 0;
       conversions = 0;
       decisions.delete();
-      last_decision = '{source: SOURCE_REQUEST, serial: -1, passed: 0, reason: REASON_NONE,
-                        issue: -1};
+      last_decision = '{
+          source: SOURCE_REQUEST,
+          serial: -1,
+          passed: 0,
+          reason: REASON_NONE,
+          issue: -1
+      };
       cycle = -1;
     endfunction
 
@@ -315,8 +320,14 @@ package tmq_risk_model_pkg;
       row_model_t row;
       row.position = '0;
       for (int s = 0; s < 2; s++) begin
-        row.sides[s] = '{live: 0, flight: FLIGHT_NONE, live_quantity: '0, live_price: '0,
-                         open_quantity: '0, flight_price: '0};
+        row.sides[s] = '{
+            live: 0,
+            flight: FLIGHT_NONE,
+            live_quantity: '0,
+            live_price: '0,
+            open_quantity: '0,
+            flight_price: '0
+        };
       end
       return row;
     endfunction
@@ -611,8 +622,8 @@ package tmq_risk_model_pkg;
       old_value = side_notional(previous);
       new_value = side_notional(updated);
       if (new_value > old_value) begin
-        model_error($sformatf("an update raised the open notional from %0d to %0d", old_value,
-                              new_value));
+        model_error($sformatf(
+                    "an update raised the open notional from %0d to %0d", old_value, new_value));
         open_notional += new_value - old_value;
         return;
       end
@@ -677,17 +688,17 @@ package tmq_risk_model_pkg;
       longint      exposure;
       wide_t       credit_use;
       longint      lower;
-      request = entry.request;
+      request  = entry.request;
       notional = 0;
       if (request.kind == REQ_NONE || request.slot != {request.instrument, request.side} ||
           int'(request.instrument) >= int'(cfg.instruments)) begin
         return REASON_MALFORMED;
       end
-      row = rows[request.instrument];
-      own = row.sides[request.side];
+      row   = rows[request.instrument];
+      own   = row.sides[request.side];
       other = row.sides[!request.side];
       limit = limits[request.instrument];
-      bid = request.side == SIDE_BID;
+      bid   = request.side == SIDE_BID;
       if (own.flight != FLIGHT_NONE) return REASON_IN_FLIGHT;
       if (request.kind == REQ_CANCEL) return REASON_NONE;
       if (request.kind == REQ_NEW && own.live) return REASON_LIVE;
@@ -730,11 +741,11 @@ package tmq_risk_model_pkg;
     endfunction
 
     function void commit_request(event_model_t entry, longint land);
-      req_t            request;
-      reason_e         reason;
-      logic [63:0]     notional;
-      side_model_t     side;
-      bit              take;
+      req_t               request;
+      reason_e            reason;
+      logic        [63:0] notional;
+      side_model_t        side;
+      bit                 take;
       request = entry.request;
       reason = request_reason(entry, notional);
       take = 1'b0;
@@ -820,11 +831,11 @@ package tmq_risk_model_pkg;
     endfunction
 
     function void commit_fill(event_model_t entry, longint land);
-      fill_t             fill;
-      side_model_t       previous;
-      side_model_t       side;
-      logic [OPEN_W-1:0] amount;
-      logic [OPEN_W-1:0] taken;
+      fill_t                    fill;
+      side_model_t              previous;
+      side_model_t              side;
+      logic        [OPEN_W-1:0] amount;
+      logic        [OPEN_W-1:0] taken;
       fill = entry.fill;
       count(COUNT_FILLS, 1, land);
       push_beat(STREAM_FILL, PAYLOAD_W'(fill), entry, land, 1'b0);
@@ -869,7 +880,7 @@ package tmq_risk_model_pkg;
       side_model_t previous;
       row_model_t  blank;
       command = entry.command;
-      blank = empty_row();
+      blank   = empty_row();
       case (command.op)
         CMD_LIMIT: limits[command.instrument] = command.limit;
         CMD_POSITION: rows[command.instrument].position = command.value[POS_W-1:0];
@@ -879,7 +890,7 @@ package tmq_risk_model_pkg;
           release_side(entry.issue, previous, rows[command.instrument].sides[command.side]);
         end
         CMD_QUERY: begin
-          query_row = rows[command.instrument];
+          query_row  = rows[command.instrument];
           query_done = 1'b1;
         end
         CMD_CREDIT: credit_limit = command.value[OPEN_NOTIONAL_W-1:0];
@@ -899,15 +910,20 @@ package tmq_risk_model_pkg;
     endfunction
 
     function void decide(event_model_t entry, bit passed, reason_e reason);
-      last_decision = '{source: entry.source, serial: entry.serial, passed: passed, reason: reason,
-                        issue: entry.issue};
+      last_decision = '{
+          source: entry.source,
+          serial: entry.serial,
+          passed: passed,
+          reason: reason,
+          issue: entry.issue
+      };
       if (keep_decisions) decisions.push_back(last_decision);
     endfunction
 
     function void push_beat(stream_e stream, logic [PAYLOAD_W-1:0] data, event_model_t entry,
                             longint land, bit reject);
       fifo[stream].push_back('{data: data, available: land + 1, origin: entry.origin,
-                               serial: entry.serial, reject: reject});
+                             serial: entry.serial, reject: reject});
       if (reject && entry.source == SOURCE_REQUEST) begin
         request_credits--;
       end
@@ -948,7 +964,8 @@ package tmq_risk_model_pkg;
       end
 
       for (int s = STREAM_ACK; s < STREAMS; s++) begin
-        if (fifo[s].size() > 0 && fifo[s][0].available <= cycle && !out_valid[s]) load(stream_e'(s));
+        if (fifo[s].size() > 0 && fifo[s][0].available <= cycle && !out_valid[s])
+          load(stream_e'(s));
       end
     endfunction
 
@@ -1031,16 +1048,20 @@ package tmq_risk_model_pkg;
         requests_taken++;
       end
       if (request_credits > int'(cfg.request_depth)) begin
-        model_error($sformatf("%0d requests held in the gate, more than the request FIFO depth %0d",
-                              request_credits, cfg.request_depth));
+        model_error($sformatf(
+                    "%0d requests held in the gate, more than the request FIFO depth %0d",
+                    request_credits,
+                    cfg.request_depth
+                    ));
       end
       if (ack_credits > int'(cfg.request_depth + cfg.ack_depth)) begin
-        model_error($sformatf("%0d ack entries held in the gate, more than the ack FIFO capacity",
-                              ack_credits));
+        model_error($sformatf(
+                    "%0d ack entries held in the gate, more than the ack FIFO capacity", ack_credits
+                    ));
       end
       if (fill_credits > int'(cfg.fill_depth)) begin
-        model_error($sformatf("%0d fills held in the gate, more than the fill FIFO depth",
-                              fill_credits));
+        model_error($sformatf(
+                    "%0d fills held in the gate, more than the fill FIFO depth", fill_credits));
       end
 
       // Keep this cycle's kill for the next cycle's kill_seen, then take the write, whose kill

@@ -4,9 +4,9 @@ module tmq_risk_order_entry
   import tmq_risk_pkg::*;
   import tmq_risk_tb_pkg::*;
 (
-    input  logic   clk,
-    input  logic   rst_ni,
-    input  longint cycle_i,
+    input logic   clk,
+    input logic   rst_ni,
+    input longint cycle_i,
 
     input  logic req_valid_i,
     output logic req_ready_o,
@@ -59,23 +59,23 @@ module tmq_risk_order_entry
   } report_t;
 
   typedef struct {
-    bit        is_ack;
-    ack_t      ack;
-    fill_t     fill;
+    bit          is_ack;
+    ack_t        ack;
+    fill_t       fill;
     int unsigned idle;
   } raw_t;
 
-  report_t     reports        [SLOTS] [$];
-  int          active         [$];
-  raw_t        raw_acks       [$];
-  raw_t        raw_fills      [$];
-  req_t        forwarded      [$];
-  longint      forwarded_cycles[$];
+  report_t     reports            [SLOTS] [$];
+  int          active             [    $];
+  raw_t        raw_acks           [    $];
+  raw_t        raw_fills          [    $];
+  req_t        forwarded          [    $];
+  longint      forwarded_cycles   [    $];
 
   // Exchange view of each side
-  bit          exchange_live  [SLOTS];
-  longint      exchange_left  [SLOTS];
-  bit          awaiting_ack   [SLOTS];
+  bit          exchange_live      [SLOTS];
+  longint      exchange_left      [SLOTS];
+  bit          awaiting_ack       [SLOTS];
 
   int          ack_slot = -1;
   int          fill_slot = -1;
@@ -139,11 +139,11 @@ module tmq_risk_order_entry
 
   // Answer one forwarded request with fills and an ack in exchange order
   function automatic void answer_request(req_t request, longint now);
-    int          slot;
-    report_t     report;
-    longint      due;
-    ack_status_e status;
-    longint      left;
+    int              slot;
+    report_t         report;
+    longint          due;
+    ack_status_e     status;
+    longint          left;
     longint unsigned quantity;
     slot = slot_of(request.instrument, request.side);
     due = now + longint'($urandom_range(delay_min, delay_max));
@@ -157,7 +157,9 @@ module tmq_risk_order_entry
     // The exchange may fill a new at once and report the fill ahead of the ack
     left = longint'(request.quantity);
     if (request.kind == REQ_NEW && status == ACK_ACCEPTED && fill_before_permille != 0 &&
-        $urandom_range(0, 999) < fill_before_permille) begin
+        $urandom_range(
+            0, 999
+        ) < fill_before_permille) begin
       quantity = draw_fill(left);
       if (quantity > 0) begin
         report = '{is_ack: 1'b0, ack: '0, fill: execution(slot, quantity), due: due - 1};
@@ -183,8 +185,9 @@ module tmq_risk_order_entry
     end
 
     // Fills of the resting order after the ack
-    if (exchange_live[slot] && fill_after_permille != 0 &&
-        $urandom_range(0, 999) < fill_after_permille) begin
+    if (exchange_live[slot] && fill_after_permille != 0 && $urandom_range(
+            0, 999
+        ) < fill_after_permille) begin
       quantity = draw_fill(exchange_left[slot]);
       if (quantity > 0) begin
         due += longint'($urandom_range(1, fill_delay_max));
@@ -382,7 +385,7 @@ module tmq_risk_order_entry
       reports[n].delete();
       exchange_live[n] = 1'b0;
       exchange_left[n] = 0;
-      awaiting_ack[n] = 1'b0;
+      awaiting_ack[n]  = 1'b0;
     end
     active.delete();
     raw_acks.delete();

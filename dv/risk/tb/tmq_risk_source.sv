@@ -23,19 +23,19 @@ module tmq_risk_source
     int unsigned idle;
   } entry_t;
 
-  int unsigned idle_permille = 0;
+  int unsigned        idle_permille = 0;
 
-  entry_t      queue           [$];
-  longint      accepted = 0;
-  longint      last_cycle = -1;
-  longint      handshake_cycles[$];
-  bit          keep_history = 1'b0;
+  entry_t             queue               [    $];
+  longint             accepted = 0;
+  longint             last_cycle = -1;
+  longint             handshake_cycles    [    $];
+  bit                 keep_history = 1'b0;
 
   // The source's own view of each side, for stimulus that mostly makes sense
-  bit          outstanding     [SLOTS];
-  bit          live            [SLOTS];
-  req_kind_e   sent_kind       [SLOTS];
-  logic [23:0] next_seq = 24'd1;
+  bit                 outstanding         [SLOTS];
+  bit                 live                [SLOTS];
+  req_kind_e          sent_kind           [SLOTS];
+  logic        [23:0] next_seq = 24'd1;
 
   initial begin
     valid_o = 1'b0;
@@ -71,7 +71,8 @@ module tmq_risk_source
     if (rst_ni && answer_valid_i && answer_ready_i) begin
       outstanding[answer_i.slot] = 1'b0;
       if (answer_i.reserved_low == 8'd0) begin
-        if (answer_i.status == ACK_ACCEPTED) live[answer_i.slot] = sent_kind[answer_i.slot] != REQ_CANCEL;
+        if (answer_i.status == ACK_ACCEPTED)
+          live[answer_i.slot] = sent_kind[answer_i.slot] != REQ_CANCEL;
         if (answer_i.status == ACK_REJECT_UNKNOWN && sent_kind[answer_i.slot] != REQ_NEW) begin
           live[answer_i.slot] = 1'b0;
         end
@@ -90,7 +91,7 @@ module tmq_risk_source
   // Queue one request exactly as given
   function automatic void push_raw(req_t request, int unsigned idle = 0);
     outstanding[request.slot] = 1'b1;
-    sent_kind[request.slot] = request.kind;
+    sent_kind[request.slot]   = request.kind;
     queue.push_back('{request: request, idle: idle});
   endfunction
 

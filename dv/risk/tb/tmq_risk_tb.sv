@@ -275,29 +275,29 @@ module tmq_risk_tb;
     bit          before_ready;
   } write_t;
 
-  observed_t   observed        [STREAMS][$];
-  write_t      writes_open     [$];
-  longint      valid_since     [STREAMS] = '{default: -1};
-  bit          timing_ok       [STREAMS] = '{default: 1'b1};
-  int          answers         [int];
-  bit          ready_seen = 1'b0;
-  longint      ready_cycle = -1;
-  bit          ready_late_reported = 1'b0;
-  int          reads_open = 0;
+  observed_t observed                   [      STREAMS]                    [$];
+  write_t    writes_open                [            $];
+  longint    valid_since                [      STREAMS] = '{default: -1};
+  bit        timing_ok                  [      STREAMS] = '{default: 1'b1};
+  int        answers                    [int];
+  bit        ready_seen = 1'b0;
+  longint    ready_cycle = -1;
+  bit        ready_late_reported = 1'b0;
+  int        reads_open = 0;
 
   // Totals and latency figures
-  longint      beats_checked   [STREAMS] = '{default: 0};
-  longint      requests = 0;
-  longint      acks = 0;
-  longint      fills = 0;
-  longint      commands = 0;
-  int          worst_latency   [LATENCY_KINDS] = '{default: -1};
-  int          last_latency    [LATENCY_KINDS] = '{default: -1};
-  longint      timing_errors = 0;
+  longint    beats_checked              [      STREAMS] = '{default: 0};
+  longint    requests = 0;
+  longint    acks = 0;
+  longint    fills = 0;
+  longint    commands = 0;
+  int        worst_latency              [LATENCY_KINDS] = '{default: -1};
+  int        last_latency               [LATENCY_KINDS] = '{default: -1};
+  longint    timing_errors = 0;
 
   // Input handshakes by cycle, kept while a test asks for them
-  bit          keep_history = 1'b0;
-  longint      event_cycles    [$];
+  bit        keep_history = 1'b0;
+  longint    event_cycles               [            $];
 
   // Report an error
   function automatic void fail(string message);
@@ -315,7 +315,7 @@ module tmq_risk_tb;
     for (int s = 0; s < STREAMS; s++) begin
       observed[s].delete();
       valid_since[s] = -1;
-      timing_ok[s] = 1'b1;
+      timing_ok[s]   = 1'b1;
     end
     writes_open.delete();
     answers.delete();
@@ -340,17 +340,25 @@ module tmq_risk_tb;
       if (got.data !== want.data) begin
         fail($sformatf(
              "%s beat %0d differs\n  expected %s\n  observed %s",
-             stream_name(stream),
+             stream_name(
+                 stream
+             ),
              beats_checked[stream],
-             beat_text(stream_e'(stream), want.data),
-             beat_text(stream_e'(stream), got.data)
+             beat_text(
+                 stream_e'(stream), want.data
+             ),
+             beat_text(
+                 stream_e'(stream), got.data
+             )
              ));
       end
       if (stream == STREAM_REQUEST || want.reject) begin
         answers[want.serial]++;
         if (answers[want.serial] > 1) begin
-          fail($sformatf("request %0d answered twice: %s", want.serial,
-                         beat_text(stream_e'(stream), want.data)));
+          fail(
+              $sformatf(
+              "request %0d answered twice: %s", want.serial, beat_text(stream_e'(stream), want.data)
+              ));
         end
       end
       case (stream)
@@ -364,15 +372,22 @@ module tmq_risk_tb;
     end
     if (observed[stream].size() > 0 && model.idle() && model.expected[stream].size() == 0) begin
       got = observed[stream].pop_front();
-      fail($sformatf("%s beat that the model does not predict: %s", stream_name(stream),
-                     beat_text(stream_e'(stream), got.data)));
+      fail($sformatf(
+           "%s beat that the model does not predict: %s",
+           stream_name(
+               stream
+           ),
+           beat_text(
+               stream_e'(stream), got.data
+           )
+           ));
     end
   endfunction
 
   // Check a write response against the model's verdict
   function automatic void write_response(logic [1:0] resp);
-    write_t     write;
-    logic [1:0] wanted;
+    write_t       write;
+    logic   [1:0] wanted;
     if (writes_open.size() == 0) begin
       fail("write response without a write");
       return;
@@ -399,8 +414,9 @@ module tmq_risk_tb;
     if (valid != wanted) begin
       timing_errors++;
       if (timing_ok[stream]) begin
-        fail($sformatf("%s valid is %0b, the model's output stage has %0b", stream_name(stream),
-                       valid, wanted));
+        fail($sformatf(
+             "%s valid is %0b, the model's output stage has %0b", stream_name(stream), valid, wanted
+             ));
       end
       timing_ok[stream] = 1'b0;
     end else begin
@@ -410,14 +426,14 @@ module tmq_risk_tb;
 
   // Scoreboard: every handshake and output beat of the cycle, then one model step
   always @(posedge clk) begin
-    inputs_t in;
-    bit      valid[STREAMS];
-    bit      ready[STREAMS];
-    logic [PAYLOAD_W-1:0] data[STREAMS];
+    inputs_t                 in;
+    bit                      valid[STREAMS];
+    bit                      ready[STREAMS];
+    logic    [PAYLOAD_W-1:0] data [STREAMS];
     if (rst_ni && model != null) begin
       valid = '{req_out_valid, ack_out_valid, fill_out_valid};
       ready = '{req_out_ready, ack_out_ready, fill_out_ready};
-      data = '{PAYLOAD_W'(req_out), PAYLOAD_W'(ack_out), PAYLOAD_W'(fill_out)};
+      data  = '{PAYLOAD_W'(req_out), PAYLOAD_W'(ack_out), PAYLOAD_W'(fill_out)};
 
       // Output beats
       for (int s = 0; s < STREAMS; s++) begin
@@ -425,7 +441,7 @@ module tmq_risk_tb;
         if (valid[s] && valid_since[s] < 0) valid_since[s] = cycle;
         if (valid[s] && ready[s]) begin
           observed[s].push_back('{data: data[s], valid_cycle: valid_since[s],
-                                  handshake_cycle: cycle});
+                                handshake_cycle: cycle});
           valid_since[s] = -1;
         end
       end
@@ -457,8 +473,8 @@ module tmq_risk_tb;
       if (bvalid && bready) write_response(bresp);
       if (in.write_taken) begin
         if (is_command_address(awaddr)) commands++;
-        writes_open.push_back('{address: awaddr, data: wdata, command: is_command_address(awaddr),
-                                before_ready: !ready_seen});
+        writes_open.push_back('{address: awaddr, data: wdata,
+                              command: is_command_address(awaddr), before_ready: !ready_seen});
       end
 
       // Reads
@@ -639,16 +655,16 @@ module tmq_risk_tb;
   // Read TOKENS, which moves every cycle while the bucket refills: a read returns the bucket
   // four cycles before its address handshake
   task automatic check_tokens(input string what);
-    int              ticket;
-    logic     [31:0] value;
-    logic     [ 1:0] resp;
-    logic     [63:0] wanted;
+    int          ticket;
+    logic [31:0] value;
+    logic [ 1:0] resp;
+    logic [63:0] wanted;
     ticket = u_axi.read_start(ADDR_TOKENS);
     u_axi.read_wait(ticket, value, resp);
     wanted = model.tokens_at(u_axi.read_cycle_of[ticket] - longint'(STAGE_COMMIT_B));
     if (resp != RESP_OKAY || {32'd0, value} != wanted) begin
-      fail($sformatf("%s: TOKENS reads 0x%08h (resp %0d), model 0x%08h", what, value, resp,
-                     wanted));
+      fail($sformatf("%s: TOKENS reads 0x%08h (resp %0d), model 0x%08h", what, value, resp, wanted
+           ));
     end
   endtask
 
@@ -701,7 +717,8 @@ module tmq_risk_tb;
   endtask
 
   // Write one staged record to a range of instruments
-  task automatic set_limits(input int unsigned first, input int unsigned count, input limit_t limit);
+  task automatic set_limits(input int unsigned first, input int unsigned count,
+                            input limit_t limit);
     stage_limit(limit);
     for (int unsigned n = 0; n < count; n++) write_ok(ADDR_LIMIT_WRITE, 32'(first + n));
   endtask
@@ -741,7 +758,8 @@ module tmq_risk_tb;
   endtask
 
   // Every limit open, the credit limit and bucket out of the way
-  task automatic open_gate(input int unsigned first = 0, input int unsigned count = CFG.instruments);
+  task automatic open_gate(input int unsigned first = 0,
+                           input int unsigned count = CFG.instruments);
     set_limits(first, count, open_limit());
     set_credit(64'h0FFF_FFFF_FFFF_FFFF);
     set_bucket(32'h10000, 32'hFFFF, 64'hFFFF_0000);
@@ -756,22 +774,27 @@ module tmq_risk_tb;
       read_reg(ADDR_STATUS, status);
       waited++;
     end while (!status[STATUS_QUERY_DONE] && waited < 100);
-    if (!status[STATUS_QUERY_DONE]) fail($sformatf("%s: query of %0d never done", what, instrument));
+    if (!status[STATUS_QUERY_DONE])
+      fail($sformatf("%s: query of %0d never done", what, instrument));
     check_reg(ADDR_QUERY, {what, ", QUERY"});
     check_reg(ADDR_QUERY_POSITION_LO, {what, ", QUERY_POSITION_LO"});
     check_reg(ADDR_QUERY_POSITION_HI, {what, ", QUERY_POSITION_HI"});
     for (int i = 0; i < 2 * int'(QUERY_SIDE_WORDS); i++) begin
-      check_reg(ADDR_QUERY_SIDE + 12'(4 * i), $sformatf("%s, query %s word %0d", what,
-                                                       i < int'(QUERY_SIDE_WORDS) ? "bid" : "ask",
-                                                       i % int'(QUERY_SIDE_WORDS)));
+      check_reg(ADDR_QUERY_SIDE + 12'(4 * i), $sformatf(
+                "%s, query %s word %0d",
+                what,
+                i < int'(QUERY_SIDE_WORDS) ? "bid" : "ask",
+                i % int'(QUERY_SIDE_WORDS)
+                ));
     end
   endtask
 
   // Check the model's decision on the last committed event, for hand-worked expectations
   function automatic void expect_reason(reason_e reason, string what);
     if (model.last_decision.reason != reason) begin
-      fail($sformatf("%s: model gives %s, expected %s", what, model.last_decision.reason.name(),
-                     reason.name()));
+      fail($sformatf(
+           "%s: model gives %s, expected %s", what, model.last_decision.reason.name(), reason.name()
+           ));
     end
   endfunction
 
@@ -783,8 +806,8 @@ module tmq_risk_tb;
       total += side_notional(model.rows[n].sides[0]) + side_notional(model.rows[n].sides[1]);
     end
     if (total != model.open_notional) begin
-      fail($sformatf("model open notional %0d, sum over the sides %0d", model.open_notional,
-                     total));
+      fail($sformatf("model open notional %0d, sum over the sides %0d", model.open_notional, total
+           ));
     end
   endfunction
 
@@ -818,12 +841,12 @@ module tmq_risk_tb;
       end
     end
     if (answers.num() != model.requests_taken) begin
-      fail($sformatf("%0d requests taken since reset, %0d answered", model.requests_taken,
-                     answers.num()));
+      fail($sformatf(
+           "%0d requests taken since reset, %0d answered", model.requests_taken, answers.num()));
     end
     if (u_order_entry.forwarded.size() > 0) begin
-      note($sformatf("%0d forwarded requests left unanswered by the test",
-                     u_order_entry.forwarded.size()));
+      note($sformatf(
+           "%0d forwarded requests left unanswered by the test", u_order_entry.forwarded.size()));
     end
     check_registers("final");
     check_open_notional();

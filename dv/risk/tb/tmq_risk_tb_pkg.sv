@@ -49,8 +49,8 @@ package tmq_risk_tb_pkg;
     return request;
   endfunction
 
-  function automatic req_t new_request(int unsigned instrument, side_e side,
-                                       longint unsigned price, longint unsigned quantity);
+  function automatic req_t new_request(int unsigned instrument, side_e side, longint unsigned price,
+                                       longint unsigned quantity);
     return make_request(REQ_NEW, instrument, side, price, quantity);
   endfunction
 
@@ -101,7 +101,9 @@ package tmq_risk_tb_pkg;
   function automatic string request_text(req_t request);
     return $sformatf(
         "%s instr %0d %s slot %0d gen %0d seq %0d price %0d qty %0d",
-        kind_text(request.kind),
+        kind_text(
+            request.kind
+        ),
         request.instrument,
         request.side == SIDE_ASK ? "ask" : "bid",
         request.slot,

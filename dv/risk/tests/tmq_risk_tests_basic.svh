@@ -86,29 +86,44 @@ endtask
 
 // One step of a hand-worked walk on instrument 30's bid: a request, an ack or a fill, then the
 // side and the instrument's share of the open notional as worked out by hand
-task automatic hand_step(input req_t request, input ack_t ack, input bit send_ack,
-                         input fill_t fill, input bit live, input flight_e flight,
-                         input longint live_quantity, input longint live_price,
-                         input longint open_quantity, input longint flight_price,
-                         input longint position);
+task automatic hand_step(
+    input req_t request, input ack_t ack, input bit send_ack, input fill_t fill, input bit live,
+    input flight_e flight, input longint live_quantity, input longint live_price,
+    input longint open_quantity, input longint flight_price, input longint position);
   longint      handshake;
+  row_model_t  row;
   side_model_t side;
   wide_t       notional;
   if (request.kind != REQ_NONE) send_request(request, handshake);
   else if (send_ack) push_ack(ack);
   else push_fill(fill);
   settle();
-  side = model.row(30).sides[SIDE_BID];
+  row = model.row(30);
+  side = row.sides[SIDE_BID];
   notional = wide_t'(live_price * live_quantity + flight_price * (open_quantity - live_quantity));
   if (side.live != live || side.flight != flight || side.live_quantity != live_quantity ||
       side.live_price != live_price || side.open_quantity != open_quantity ||
-      side.flight_price != flight_price || model.row(30).position != position ||
-      side_notional(side) != notional) begin
+      side.flight_price != flight_price || row.position != position ||
+      side_notional(
+          side
+      ) != notional) begin
     fail($sformatf(
          "hand walk: model side live %0b flight %0d L %0d Lp %0d O %0d Fp %0d P %0d, expected %0b %0d %0d %0d %0d %0d %0d",
-         side.live, side.flight, side.live_quantity, side.live_price, side.open_quantity,
-         side.flight_price, model.row(30).position, live, flight, live_quantity, live_price,
-         open_quantity, flight_price, position));
+         side.live,
+         side.flight,
+         side.live_quantity,
+         side.live_price,
+         side.open_quantity,
+         side.flight_price,
+         row.position,
+         live,
+         flight,
+         live_quantity,
+         live_price,
+         open_quantity,
+         flight_price,
+         position
+         ));
   end
   query(30, "hand walk");
 endtask

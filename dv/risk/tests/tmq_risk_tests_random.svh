@@ -35,8 +35,9 @@ endtask
 function automatic int free_slot(traffic_t traffic);
   int slot;
   for (int tries = 0; tries < 8; tries++) begin
-    slot = int'({INSTR_W'(traffic.first + $urandom_range(0, traffic.count - 1)),
-                 side_e'($urandom_range(0, 1))});
+    slot = int'({
+      INSTR_W'(traffic.first + $urandom_range(0, traffic.count - 1)), side_e'($urandom_range(0, 1))
+    });
     if (!u_source.outstanding[slot]) return slot;
   end
   return -1;
@@ -56,8 +57,9 @@ function automatic req_t random_request(traffic_t traffic);
   slot = free_slot(traffic);
   if (slot < 0) begin
     violate = 1'b1;
-    slot = int'({INSTR_W'(traffic.first + $urandom_range(0, traffic.count - 1)),
-                 side_e'($urandom_range(0, 1))});
+    slot = int'({
+      INSTR_W'(traffic.first + $urandom_range(0, traffic.count - 1)), side_e'($urandom_range(0, 1))
+    });
   end
   instrument = slot / 2;
   side = side_e'(slot % 2);
@@ -72,7 +74,9 @@ function automatic req_t random_request(traffic_t traffic);
       100_000 + longint'($urandom_range(0, 1200));
   quantity = longint'($urandom_range(1, 1000));
   if ($urandom_range(0, 999) < traffic.wild_permille) begin
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0: quantity = $urandom_range(0, 1) ? 0 : longint'($urandom());
       1: price = $urandom_range(0, 1) ? 0 : longint'($urandom());
       2: begin
@@ -88,7 +92,9 @@ function automatic req_t random_request(traffic_t traffic);
 
   // Malformed records (kind 0, a slot that does not match) and stray fields
   if ($urandom_range(0, 999) < traffic.malformed_permille) begin
-    case ($urandom_range(0, 2))
+    case ($urandom_range(
+        0, 2
+    ))
       0: request.kind = REQ_NONE;
       1: request.slot = request.slot ^ SLOT_W'($urandom_range(1, 2047));
       default: request.price = $urandom();
@@ -105,12 +111,14 @@ task automatic random_requests(input traffic_t traffic);
 
     // Wait a while for a side to come free, as a quoting source would
     waited = 0;
-    while (free_slot(traffic) < 0 && waited < 100) begin
+    while (free_slot(
+        traffic
+    ) < 0 && waited < 100) begin
       step();
       waited++;
     end
-    push_request(random_request(traffic),
-                 traffic.idle_max == 0 ? 0 : $urandom_range(0, traffic.idle_max));
+    push_request(random_request(traffic), traffic.idle_max == 0 ? 0 : $urandom_range(
+                 0, traffic.idle_max));
     if (n % 1000 == 999) note($sformatf("%0d requests queued", n + 1));
   end
   u_source.drain();
@@ -146,8 +154,15 @@ task automatic test_risk_random_uniform();
   note("limits written on every instrument");
   random_backpressure(750);
   u_order_entry.overfill_permille = 20;
-  traffic = '{first: 0, count: CFG.instruments, requests: 4000, idle_max: 1,
-              violate_permille: 30, malformed_permille: 0, wild_permille: 60};
+  traffic = '{
+      first: 0,
+      count: CFG.instruments,
+      requests: 4000,
+      idle_max: 1,
+      violate_permille: 30,
+      malformed_permille: 0,
+      wild_permille: 60
+  };
   random_requests(traffic);
   settle();
   note("stream done");
@@ -167,8 +182,15 @@ task automatic test_risk_random_one_instrument();
   u_order_entry.overfill_permille = 20;
   u_order_entry.delay_min = 1;
   u_order_entry.delay_max = 6;
-  traffic = '{first: instrument, count: 1, requests: 3000, idle_max: 2,
-              violate_permille: 150, malformed_permille: 0, wild_permille: 60};
+  traffic = '{
+      first: instrument,
+      count: 1,
+      requests: 3000,
+      idle_max: 2,
+      violate_permille: 150,
+      malformed_permille: 0,
+      wild_permille: 60
+  };
   random_requests(traffic);
   settle();
   query(instrument, "one instrument");
@@ -181,7 +203,9 @@ task automatic random_commands(input int unsigned first, input int unsigned coun
   for (int unsigned n = 0; n < rounds && !done; n++) begin
     step($urandom_range(20, 200));
     instrument = first + $urandom_range(0, count - 1);
-    case ($urandom_range(0, 11))
+    case ($urandom_range(
+        0, 11
+    ))
       0: set_limit(instrument, $urandom_range(0, 1) ? open_limit() : tight_limit());
       1: begin
         limit_t limit;
@@ -225,8 +249,15 @@ task automatic test_risk_random_mixed();
   u_order_entry.malformed_permille = 30;
   u_order_entry.random_reserved = 1'b1;
   u_order_entry.check_single_flight = 1'b0;
-  traffic = '{first: 0, count: 64, requests: 4000, idle_max: 3,
-              violate_permille: 100, malformed_permille: 30, wild_permille: 80};
+  traffic = '{
+      first: 0,
+      count: 64,
+      requests: 4000,
+      idle_max: 3,
+      violate_permille: 100,
+      malformed_permille: 30,
+      wild_permille: 80
+  };
   done = 1'b0;
   fork
     begin

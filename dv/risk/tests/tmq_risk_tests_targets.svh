@@ -4,7 +4,7 @@
 // with every port ready and no other traffic
 task automatic test_risk_latency();
   longint handshake;
-  string  names[LATENCY_KINDS] = '{"forwarded request", "reject", "ack", "fill"};
+  string names[LATENCY_KINDS] = '{"forwarded request", "reject", "ack", "fill"};
   set_limit(7, open_limit());
   set_credit(64'h0FFF_FFFF_FFFF_FFFF);
   set_bucket(32'h10000, 32'd16, 64'd16 << 16);
@@ -30,25 +30,25 @@ task automatic test_risk_latency();
   settle();
 
   for (int kind = 0; kind < LATENCY_KINDS; kind++) begin
-    note($sformatf("latency, %s: %0d cycles (limit %0d)", names[kind], last_latency[kind],
-                   LATENCY_LIMIT));
+    note($sformatf(
+         "latency, %s: %0d cycles (limit %0d)", names[kind], last_latency[kind], LATENCY_LIMIT));
     if (last_latency[kind] < 0) fail($sformatf("no %s measured", names[kind]));
     else if (last_latency[kind] > int'(LATENCY_LIMIT)) begin
-      fail($sformatf("%s took %0d cycles, above %0d", names[kind], last_latency[kind],
-                     LATENCY_LIMIT));
+      fail($sformatf("%s took %0d cycles, above %0d", names[kind], last_latency[kind], LATENCY_LIMIT
+           ));
     end
   end
 endtask
 
 // Input events taken over a window of cycles, after the stream has run for a while
-task automatic measure_rate(input int unsigned warmup, input int unsigned window,
-                            output real rate, output longint events);
+task automatic measure_rate(input int unsigned warmup, input int unsigned window, output real rate,
+                            output longint events);
   longint start;
   step(warmup);
   start = requests + acks + fills;
   step(window);
   events = requests + acks + fills - start;
-  rate = real'(events) / real'(window);
+  rate   = real'(events) / real'(window);
 endtask
 
 // Requests that keep the source offering every cycle whatever their outcome
@@ -59,12 +59,16 @@ function automatic void flood(int unsigned first, int unsigned count, int unsign
   for (int unsigned n = 0; n < total; n++) begin
     instrument = first + $urandom_range(0, count - 1);
     side = side_e'($urandom_range(0, 1));
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0: request = cancel_request(instrument, side);
-      1: request = replace_request(instrument, side, side == SIDE_BID ? 99_000 : 101_000,
-                                   $urandom_range(1, 100));
-      default: request = new_request(instrument, side, side == SIDE_BID ? 99_000 : 101_000,
-                                     $urandom_range(1, 100));
+      1:
+      request = replace_request(instrument, side, side == SIDE_BID ? 99_000 : 101_000,
+                                $urandom_range(1, 100));
+      default:
+      request = new_request(instrument, side, side == SIDE_BID ? 99_000 : 101_000,
+                            $urandom_range(1, 100));
     endcase
     push_request(request);
   end
@@ -116,14 +120,15 @@ task automatic test_risk_rate_one_instrument();
 endtask
 
 // New and replace beats offered on the request port, and those that left, by cycle
-longint offer_cycles[$];
-longint leave_cycles[$];
+longint offer_cycles          [$];
+longint leave_cycles          [$];
 bit     watch_offers = 1'b0;
 bit     offered_before = 1'b0;
 
 always @(posedge clk) begin
   if (watch_offers && rst_ni) begin
-    if (req_out_valid && !offered_before && req_out.kind != REQ_CANCEL) offer_cycles.push_back(cycle);
+    if (req_out_valid && !offered_before && req_out.kind != REQ_CANCEL)
+      offer_cycles.push_back(cycle);
     if (req_out_valid && req_out_ready && req_out.kind != REQ_CANCEL) leave_cycles.push_back(cycle);
   end
   offered_before = rst_ni && req_out_valid && !req_out_ready;
@@ -131,12 +136,12 @@ end
 
 // Fill the request FIFO behind a stalled port, kill, then open the port and count what leaves
 task automatic kill_with_full_fifo(input bit by_register, input int unsigned first);
-  longint kill_cycle;
-  int     ticket;
-  logic [1:0] resp;
-  int     late_offers;
-  int     late_leaves;
-  longint last_offer;
+  longint       kill_cycle;
+  int           ticket;
+  logic   [1:0] resp;
+  int           late_offers;
+  int           late_leaves;
+  longint       last_offer;
   u_order_entry.hold();
   for (int unsigned n = 0; n < CFG.request_depth + 4; n++) begin
     push_request(new_request(first + n, side_e'(n % 2), n % 2 == 0 ? 99_000 : 101_000, 10));
@@ -164,7 +169,7 @@ task automatic kill_with_full_fifo(input bit by_register, input int unsigned fir
   // Offers that started, and beats that left, from four cycles after the kill
   late_offers = 0;
   late_leaves = 0;
-  last_offer = -1;
+  last_offer  = -1;
   foreach (offer_cycles[n]) begin
     if (offer_cycles[n] >= kill_cycle + 4) late_offers++;
     if (offer_cycles[n] > last_offer) last_offer = offer_cycles[n];
@@ -174,12 +179,14 @@ task automatic kill_with_full_fifo(input bit by_register, input int unsigned fir
        "kill by %s in cycle %0d: last new or replace offered %s, %0d offered and %0d left from 4 cycles after",
        by_register ? "register" : "kill_i",
        kill_cycle,
-       last_offer < 0 ? "before the kill" : $sformatf("%0d cycles after", last_offer - kill_cycle),
+       last_offer < 0 ? "before the kill" : $sformatf(
+           "%0d cycles after", last_offer - kill_cycle
+       ),
        late_offers,
        late_leaves
        ));
-  if (late_offers > 0) fail($sformatf("%0d new or replace beats offered from 4 cycles after the kill",
-                                      late_offers));
+  if (late_offers > 0)
+    fail($sformatf("%0d new or replace beats offered from 4 cycles after the kill", late_offers));
   if (late_leaves > 1) fail($sformatf("%0d new or replace beats left after the kill", late_leaves));
   watch_offers = 1'b0;
 
