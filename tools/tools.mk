@@ -17,6 +17,7 @@ BOOK_SIM_SMALL_ARGS = -D TMQ_BOOK_SMALL
 # Gate top-level testbench runs, passed to the runner by the Makefile
 RISK_SIM = $(SIM_RUN) --top $(RISK_TB_TOP) -f $(RISK_RTL_F) -f $(MACROS_F) -f $(RISK_TB_F)
 RISK_SIM_RANDOM_ARGS = --two-state=random:{seed} --two-state-module $(RISK_TOP)
+RISK_SIM_SMALL_ARGS = -D TMQ_RISK_SMALL
 
 # Gate-level run of the synthesized netlist with the platform's cell models, timing off,
 # from unknown values; only the packages of the RTL list are compiled beside the netlist
