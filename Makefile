@@ -134,7 +134,10 @@ lint-risk:
 	@echo "lint: $(RISK_TB_TOP)"
 	$(VERILATOR_LINT) --top-module $(RISK_TB_TOP) -f $(RISK_RTL_F) -f $(MACROS_F) -f $(RISK_TB_F)
 	$(SLANG_LINT) --top $(RISK_TB_TOP) -f $(RISK_RTL_F) -f $(MACROS_F) -f $(RISK_TB_F)
-	@echo "lint: 2 gate builds clean"
+	@echo "lint: $(RISK_TB_TOP) at the small configuration"
+	$(VERILATOR_LINT) -DTMQ_RISK_SMALL --top-module $(RISK_TB_TOP) -f $(RISK_RTL_F) -f $(MACROS_F) -f $(RISK_TB_F)
+	$(SLANG_LINT) -DTMQ_RISK_SMALL --top $(RISK_TB_TOP) -f $(RISK_RTL_F) -f $(MACROS_F) -f $(RISK_TB_F)
+	@echo "lint: 3 gate builds clean"
 
 # Run one unit testbench and add its closing line to the running sums. A bench that exits with
 # an error or prints no closing line counts one failure more.
@@ -173,7 +176,8 @@ test-book:
 test-risk:
 	@mkdir -p $(BUILD)/test
 	@echo "test: gate top-level list"
-	@TMQ_SIM="$(RISK_SIM)" TMQ_SIM_RANDOM_ARGS="$(RISK_SIM_RANDOM_ARGS)" TMQ_TEST_DIR=$(BUILD)/test/risk \
+	@TMQ_SIM="$(RISK_SIM)" TMQ_SIM_RANDOM_ARGS="$(RISK_SIM_RANDOM_ARGS)" \
+	  TMQ_SIM_SMALL_ARGS="$(RISK_SIM_SMALL_ARGS)" TMQ_TEST_DIR=$(BUILD)/test/risk \
 	  $(PYTHON) dv/run_tests.py --list dv/risk/tests.list 2>&1 | tee $(BUILD)/test/risk.log
 
 # Sum the unit benches and the three top-level lists into one closing line
@@ -382,15 +386,28 @@ RISK_COVERAGE_BUILD = $(VERILATOR) --binary --timing --assert --coverage-line --
 RISK_COVERAGE_ARGS = +verilator+seed+{seed} +verilator+rand+reset+2 \
   +verilator+coverage+file+$(BUILD)/coverage-risk/{test}_{seed}.dat
 
+# Tests marked small run from a second build at the small sizes, as the builder's do. The small
+# list is skipped while it is empty.
 coverage-risk:
 	@mkdir -p $(BUILD)/coverage-risk
-	@echo "coverage: build $(RISK_TB_TOP) with line and branch coverage"
-	$(RISK_COVERAGE_BUILD) --Mdir $(BUILD)/coverage-risk/obj
+	@echo "coverage: build $(RISK_TB_TOP) with line and branch coverage, at both configurations"
+	$(RISK_COVERAGE_BUILD) -DTMQ_RISK_SMALL --Mdir $(BUILD)/coverage-risk/obj-small \
+	  > $(BUILD)/coverage-risk/build-small.log 2>&1 & small=$$!; \
+	  $(RISK_COVERAGE_BUILD) --Mdir $(BUILD)/coverage-risk/obj && status=0 || status=1; \
+	  wait $$small || { status=1; cat $(BUILD)/coverage-risk/build-small.log; }; \
+	  exit $$status
+	grep -vw small dv/risk/tests.list > $(BUILD)/coverage-risk/default.list
+	grep -v '^#' dv/risk/tests.list | grep -w small > $(BUILD)/coverage-risk/small.list || true
 	rm -f $(BUILD)/coverage-risk/*.dat
 	@status=0; \
 	  TMQ_SIM="$(BUILD)/coverage-risk/obj/V$(RISK_TB_TOP)" TMQ_SIM_RANDOM_ARGS= TMQ_TEST_DIR=$(BUILD)/coverage-risk/logs \
 	  TMQ_SIM_ARGS="$(RISK_COVERAGE_ARGS)" \
-	  $(PYTHON) dv/run_tests.py --list dv/risk/tests.list || status=1; \
+	  $(PYTHON) dv/run_tests.py --list $(BUILD)/coverage-risk/default.list || status=1; \
+	  if [ -s $(BUILD)/coverage-risk/small.list ]; then \
+	    TMQ_SIM="$(BUILD)/coverage-risk/obj-small/V$(RISK_TB_TOP)" TMQ_SIM_RANDOM_ARGS= TMQ_SIM_SMALL_ARGS= \
+	    TMQ_TEST_DIR=$(BUILD)/coverage-risk/logs-small TMQ_SIM_ARGS="$(RISK_COVERAGE_ARGS)" \
+	    $(PYTHON) dv/run_tests.py --list $(BUILD)/coverage-risk/small.list || status=1; \
+	  fi; \
 	  verilator_coverage --write-info $(BUILD)/coverage-risk/coverage.info $(BUILD)/coverage-risk/*.dat; \
 	  verilator_coverage --annotate $(BUILD)/coverage-risk/annotated $(BUILD)/coverage-risk/*.dat > /dev/null; \
 	  $(PYTHON) scripts/coverage.py --block risk $(BUILD)/coverage-risk/coverage.info $(BUILD)/coverage-risk/*.dat | tee $(BUILD)/coverage-risk/summary.txt || status=1; \
