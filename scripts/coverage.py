@@ -35,8 +35,36 @@ BOOK_BINS = {
     "cg_tmq_builder_command_credit.cp_fifo.fifo_full": "record FIFO full with a command waiting",
 }
 
-# Cases of the gate's test plan
-RISK_BINS = {}
+# Cases of the gate's test plan, every bin of its cover module
+RISK_CASES = [
+    ("cg_tmq_risk_decision.cp_reject", "reject", [
+        "malformed", "in_flight", "live", "kill", "disabled", "quantity", "price", "notional",
+        "self_cross", "long_limit", "short_limit", "credit", "rate"]),
+    ("cg_tmq_risk_decision.cp_pass", "pass", ["new_request", "replace_request", "cancel_request"]),
+    ("cg_tmq_risk_ack_flight.cp_status_flight", "ack against flight", [
+        f"{status}_{flight}"
+        for status in ("accepted", "reject_unknown", "reject_other", "reserved")
+        for flight in ("none", "new", "replace", "cancel")]),
+    ("cg_tmq_risk_fill_order.cp_order", "fill order", ["before_new_ack", "old_order_in_replace"]),
+    ("cg_tmq_risk_fill_overflow.cp_overflow", "fill overflow", ["beyond_open", "position_saturated"]),
+    ("cg_tmq_risk_interlock.cp_hold", "interlock", ["held"]),
+    ("cg_tmq_risk_forwarding.cp_source", "forwarding", [
+        "issued_two_before", "issued_three_before", "issued_four_before"]),
+    ("cg_tmq_risk_same_cycle.cp_pair", "same-cycle handshakes", [
+        "request_with_report", "command_with_request", "conversion_with_input"]),
+    ("cg_tmq_risk_release_delay.cp_credit", "release delay", ["release_pending"]),
+    ("cg_tmq_risk_kill_port.cp_head", "kill on a stalled port", [
+        "offered_stalled", "cancel_under_kill", "conversion_busy"]),
+    ("cg_tmq_risk_fifo_full.cp_fifo", "full FIFOs", ["request_credit_out", "ack_full"]),
+    ("cg_tmq_risk_command.cp_command", "commands", ["refused", "entry_busy"]),
+    ("cg_tmq_risk_bucket.cp_bucket", "bucket", ["clamped", "command"]),
+    ("cg_tmq_risk_reset.cp_reset", "reset", ["mid_traffic", "first_cycle_access"]),
+]
+RISK_BINS = {
+    f"{point}.{name}": f"{case}: {name.replace('_', ' ')}"
+    for point, case, names in RISK_CASES
+    for name in names
+}
 
 # Each block is judged on its own RTL files, named by their prefix, and bins. The engine has
 # every file that no other block's prefix names.
