@@ -2114,7 +2114,11 @@ the one issued in i-2, whose commit B is in i+2, the one issued in i-3, in its w
 i+2, and the one issued in i-4, whose write lands in i+1 while the RAM returns old data on a
 same-address write. The event issued in i-1 never matches, because of the interlock. In i+2 the
 unit compares the instrument with these three, and in i+3 the forward mux, ahead of every add,
-takes the youngest match from the write register or one of its two older copies.
+takes the youngest match from the write register or one of its two older copies. The compares
+use a copy of the committed instrument that only commits load, kept apart from the RAM write
+address. That address drives every macro of the state RAM, and a plain second copy of it would
+be merged back by synthesis. The sweep's rows need no forwarding, because the last of them is
+written before the first event can be issued.
 
 Commit A in i+3 works out everything that commit B might need from the forwarded row: the
 exposure sum P + O of a bid or O - P of an ask, the self-cross compares against the other
@@ -2246,41 +2250,58 @@ flight through the gate; and no output FIFO overflows. SymbiYosys checks the sam
 whole gate at a reduced size, 2 instruments and FIFO depths of 2, through the configuration
 struct.
 
-The coverage run should show the following cases of the gate's test plan, each as a bin of the
-cover module:
+The coverage run (``make coverage``) requires every bin of the gate's cover module
+(``dv/risk/tb/tmq_risk_cover.sv``), one covergroup for each case of the test plan:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 28 32 40
 
    * - Case
-     - Reached when
+     - Covergroup
+     - Bins
    * - Every reason
+     - ``cg_tmq_risk_decision``
      - A reject with each of the 13 reasons, and a pass of a new, a replace and a cancel
    * - Ack against flight
-     - An ack of each status with the side's flight NONE, NEW, REPLACE and CANCEL
+     - ``cg_tmq_risk_ack_flight``
+     - An ack of each of the four statuses with the side's flight NONE, NEW, REPLACE and CANCEL
+       (16 bins)
    * - Fill order
+     - ``cg_tmq_risk_fill_order``
      - A fill before the ack of a new, and a fill of the old order while a replace is in
        flight
    * - Fill overflow
+     - ``cg_tmq_risk_fill_overflow``
      - A fill beyond the open quantity, and a fill that saturates the position
-   * - Interlock and forwarding
-     - An event held by the interlock, and a row forwarded from each of the three sources
+   * - Interlock
+     - ``cg_tmq_risk_interlock``
+     - An event held for a cycle by the interlock
+   * - Forwarding
+     - ``cg_tmq_risk_forwarding``
+     - A row forwarded from the event issued two, three and four cycles before
    * - Same-cycle handshakes
+     - ``cg_tmq_risk_same_cycle``
      - A request with an ack or fill of its side, a command with a request, and a conversion
        with an input handshake
    * - Release delay
-     - A request that fails CREDIT within 6 cycles of a release that would have let it pass
+     - ``cg_tmq_risk_release_delay``
+     - A request checked for CREDIT while a release that it does not see is pending
    * - Kill on a stalled port
-     - A kill while a new or replace is offered with ``req_ready_i`` low, a cancel at the
-       head under kill, and a head waiting for a busy conversion entry
+     - ``cg_tmq_risk_kill_port``
+     - A kill while a beat is offered with ``req_ready_i`` low, a cancel at the head under
+       kill, and a head waiting for a busy conversion entry
    * - Full FIFOs
-     - ``req_ready_o`` low for credit while acks and fills pass, and the ack FIFO full
+     - ``cg_tmq_risk_fifo_full``
+     - ``req_ready_o`` low for lack of request credit, and the ack FIFO full
    * - Commands
+     - ``cg_tmq_risk_command``
      - A refused command, and a command waiting for a busy command entry
    * - Bucket
+     - ``cg_tmq_risk_bucket``
      - The count clamped at the burst, and a refill, burst or tokens command
    * - Reset
+     - ``cg_tmq_risk_reset``
      - A reset in mid-traffic, and an access in the first cycle after a reset
 
 Thirty mutants of the gate are drawn over its five units (intake, limits, state, output and
