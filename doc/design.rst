@@ -2286,7 +2286,7 @@ The coverage run (``make coverage``) requires every bin of the gate's cover modu
        with an input handshake
    * - Release delay
      - ``cg_tmq_risk_release_delay``
-     - A request checked for CREDIT while a release that it does not see is pending
+     - A request rejected for CREDIT that the releases still on their way would have let pass
    * - Kill on a stalled port
      - ``cg_tmq_risk_kill_port``
      - A kill while a beat is offered with ``req_ready_i`` low, a cancel at the head under
