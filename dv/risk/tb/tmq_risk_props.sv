@@ -138,6 +138,7 @@ module tmq_risk_props
   // Shadow state
   waiting_t                    waiting                    [               $];
   int unsigned                 waiting_count              [           SIDES];
+  int unsigned                 requests_waiting = 0;
   int unsigned                 exchange                   [           SIDES];
   bit                          exempt                     [           SIDES];
   side_track_t                 track                      [           SIDES];
@@ -242,6 +243,7 @@ module tmq_risk_props
 
   function automatic void clear_shadow();
     waiting.delete();
+    requests_waiting = 0;
     for (int s = 0; s < int'(SIDES); s++) begin
       waiting_count[s] = 0;
       exchange[s] = 0;
@@ -269,18 +271,34 @@ module tmq_risk_props
 
   initial clear_shadow();
 
-  // Drop the request that a forwarded beat or a reject answers
-  function automatic void take_answer(logic [SLOT_W-1:0] slot, req_t forwarded, bit is_forward,
-                                      ack_t rejected);
+  // Forget the requests of a slot once it has none waiting. A reject of a slot with several
+  // requests waiting cannot be told apart, so its request stays listed until then.
+  function automatic void purge(logic [SLOT_W-1:0] slot);
+    if (waiting_count[slot] != 0) return;
+    for (int n = waiting.size() - 1; n >= 0; n--) begin
+      if (waiting[n].req.slot == slot) waiting.delete(n);
+    end
+  endfunction
+
+  // Drop the request that a forwarded beat answers
+  function automatic void take_forward(req_t forwarded);
+    if (waiting_count[forwarded.slot] == 0) return;
     foreach (waiting[n]) begin
-      if (waiting[n].req.slot == slot && (is_forward ? waiting[n].req == forwarded :
-          (waiting[n].req.instrument == rejected.instrument &&
-           waiting[n].req.side == rejected.side))) begin
+      if (waiting[n].req == forwarded) begin
         waiting.delete(n);
-        waiting_count[slot]--;
-        return;
+        break;
       end
     end
+    waiting_count[forwarded.slot]--;
+    requests_waiting--;
+    purge(forwarded.slot);
+  endfunction
+
+  function automatic void take_reject(ack_t rejected);
+    if (waiting_count[rejected.slot] == 0) return;
+    waiting_count[rejected.slot]--;
+    requests_waiting--;
+    purge(rejected.slot);
   endfunction
 
   // A side leaves the exemption once nothing of it is waiting or at the exchange
@@ -404,6 +422,9 @@ module tmq_risk_props
       bit            command;
       bit            kill_request;
 
+      // Check this cycle's beats against the shadow before it moves
+      check_beats();
+
       // A command enters intake the cycle before its write response rises
       command = write_open && s_axi_bvalid && !past_bvalid && s_axi_bresp == RESP_OKAY &&
           write_address inside {ADDR_LIMIT_WRITE, ADDR_POSITION_LOAD, ADDR_RESET};
@@ -448,11 +469,12 @@ module tmq_risk_props
 
       // Requests waiting for an answer
       if (req_ready_i && ack_ready_i) ready_cycles++;
-      if (forward) take_answer(req_o.slot, req_o, 1'b1, '0);
-      if (reject) take_answer(ack_o.slot, '0, 1'b0, ack_o);
+      if (forward) take_forward(req_o);
+      if (reject) take_reject(ack_o);
       if (req_take) begin
         waiting.push_back('{req: req_i, stamp: ready_cycles});
         waiting_count[req_i.slot]++;
+        requests_waiting++;
       end
 
       // Requests at the exchange, with the sides whose gate state a command or a stray ack
@@ -477,28 +499,38 @@ module tmq_risk_props
     end
   end
 
-  // Checks of this cycle against the shadow
-  logic forward_unasked;
-  logic forward_changed;
-  logic reject_unasked;
-  logic ack_unsent;
-  logic ack_changed;
-  logic fill_unsent;
-  logic fill_changed;
-  logic second_in_flight;
-  logic answer_late;
-  logic ack_credit_over;
-  logic fill_credit_over;
+  // Results of the beat checks, one cycle after the beat
+  logic  forward_unasked = 1'b0;
+  logic  forward_changed = 1'b0;
+  logic  reject_unasked = 1'b0;
+  logic  double_answer = 1'b0;
+  logic  ack_unsent = 1'b0;
+  logic  ack_changed = 1'b0;
+  logic  fill_unsent = 1'b0;
+  logic  fill_changed = 1'b0;
+  logic  second_in_flight = 1'b0;
+  logic  answer_late = 1'b0;
+  logic  ack_credit_over = 1'b0;
+  logic  fill_credit_over = 1'b0;
+  req_t  checked_request = '0;
+  ack_t  checked_ack = '0;
+  fill_t checked_fill = '0;
+  req_t  late_request = '0;
 
-  always_comb begin
+  function automatic void check_beats();
     forward_unasked  = 1'b0;
     forward_changed  = 1'b0;
     reject_unasked   = 1'b0;
+    double_answer    = 1'b0;
     ack_unsent       = 1'b0;
     ack_changed      = 1'b0;
     fill_unsent      = 1'b0;
     fill_changed     = 1'b0;
     second_in_flight = 1'b0;
+    answer_late      = 1'b0;
+    checked_request  = req_o;
+    checked_ack      = ack_o;
+    checked_fill     = fill_o;
     if (forward) begin
       forward_unasked = waiting_count[req_o.slot] == 0;
       forward_changed = !forward_unasked;
@@ -508,6 +540,7 @@ module tmq_risk_props
       second_in_flight = exchange[req_o.slot] != 0 && !exempt[req_o.slot];
     end
     if (reject) reject_unasked = waiting_count[ack_o.slot] == 0;
+    double_answer = forward && reject && req_o.slot == ack_o.slot && waiting_count[req_o.slot] < 2;
     if (passed_ack) begin
       ack_unsent  = acks_inside.size() == 0;
       ack_changed = !ack_unsent && ack_o != acks_inside[0];
@@ -516,10 +549,16 @@ module tmq_risk_props
       fill_unsent  = fills_inside.size() == 0;
       fill_changed = !fill_unsent && fill_o != fills_inside[0];
     end
-    answer_late = waiting.size() != 0 && ready_cycles - waiting[0].stamp > longint'(ANSWER_LIMIT);
-    ack_credit_over = waiting.size() + acks_inside.size() > ACK_ENTRIES;
+
+    // Report a late request once for every limit it waits
+    if (waiting.size() != 0 && ready_cycles - waiting[0].stamp > longint'(ANSWER_LIMIT)) begin
+      answer_late = 1'b1;
+      late_request = waiting[0].req;
+      waiting[0].stamp = ready_cycles;
+    end
+    ack_credit_over  = requests_waiting + acks_inside.size() > ACK_ENTRIES;
     fill_credit_over = fills_inside.size() > CFG.fill_depth;
-  end
+  endfunction
 
   // Exposure limits
   assert property (@(posedge clk) disable iff (!rst_ni) !exposure_breach)
@@ -530,40 +569,44 @@ module tmq_risk_props
 
   // One answer for every request
   assert property (@(posedge clk) disable iff (!rst_ni) !forward_unasked)
-  else $error("tmq_risk_props: request 0x%h forwarded with none waiting on its slot", req_o);
+  else
+    $error("tmq_risk_props: request 0x%h forwarded with none waiting on its slot", checked_request);
 
   assert property (@(posedge clk) disable iff (!rst_ni) !forward_changed)
-  else $error("tmq_risk_props: forwarded request 0x%h differs from every one waiting", req_o);
+  else
+    $error(
+        "tmq_risk_props: forwarded request 0x%h differs from every one waiting", checked_request
+    );
 
   assert property (@(posedge clk) disable iff (!rst_ni) !reject_unasked)
-  else $error("tmq_risk_props: reject 0x%h with no request waiting on its slot", ack_o);
+  else $error("tmq_risk_props: reject 0x%h with no request waiting on its slot", checked_ack);
 
   assert property (@(posedge clk) disable iff (!rst_ni)
     reject |-> ack_o.status == ACK_REJECT_OTHER && ack_o.reserved_low <= 8'(REASONS))
   else $error("tmq_risk_props: reject 0x%h with a wrong status or reason", ack_o);
 
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    !(forward && reject && req_o.slot == ack_o.slot))
-  else $error("tmq_risk_props: forward and reject of slot %0d at once", req_o.slot);
+  assert property (@(posedge clk) disable iff (!rst_ni) !double_answer)
+  else $error("tmq_risk_props: forward and reject of slot %0d at once", checked_request.slot);
 
   assert property (@(posedge clk) disable iff (!rst_ni) !answer_late)
   else
     $error(
-        "tmq_risk_props: request 0x%h unanswered after %0d ready cycles",
-        waiting[0].req,
-        ANSWER_LIMIT
+        "tmq_risk_props: request 0x%h unanswered after %0d ready cycles", late_request, ANSWER_LIMIT
     );
 
   // Acks and fills pass unchanged and in order
   assert property (@(posedge clk) disable iff (!rst_ni) !ack_unsent && !ack_changed)
-  else $error("tmq_risk_props: ack 0x%h is not the next one order entry sent", ack_o);
+  else $error("tmq_risk_props: ack 0x%h is not the next one order entry sent", checked_ack);
 
   assert property (@(posedge clk) disable iff (!rst_ni) !fill_unsent && !fill_changed)
-  else $error("tmq_risk_props: fill 0x%h is not the next one order entry sent", fill_o);
+  else $error("tmq_risk_props: fill 0x%h is not the next one order entry sent", checked_fill);
 
   // One request per side at the exchange
   assert property (@(posedge clk) disable iff (!rst_ni) !second_in_flight)
-  else $error("tmq_risk_props: second request of slot %0d forwarded before the ack", req_o.slot);
+  else
+    $error(
+        "tmq_risk_props: second request of slot %0d forwarded before the ack", checked_request.slot
+    );
 
   // Ack and fill credit
   assert property (@(posedge clk) disable iff (!rst_ni) !ack_credit_over)
