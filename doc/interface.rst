@@ -2361,8 +2361,8 @@ Counting the first cycle after the rising edge of ``rst_ni`` as cycle 0:
   of CONTROL is never refused, so the kill can be set or cleared during the sweep.
 * ``req_ready_o``, ``ack_ready_o`` and ``fill_ready_o`` stay low until the sweep has ended.
   STATUS bit 0 and the three readies are high no later than cycle ``instruments`` + 16 (1,040
-  at the default size), and no input ready is high before STATUS bit 0 reads 1. The two need
-  not rise in the same cycle. A beat held valid through the sweep is accepted in the first
+  at the default size), and no input ready is high before STATUS bit 0 reads 1. The bit and
+  the readies need not rise in the same cycle. A beat held valid through the sweep is accepted in the first
   cycle in which its ready is high.
 * ``req_valid_o``, ``ack_valid_o`` and ``fill_valid_o`` stay low until the sweep has ended.
 
