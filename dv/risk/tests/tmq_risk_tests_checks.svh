@@ -812,73 +812,111 @@ endtask
 
 // Malformed requests, acks and fills
 task automatic test_risk_check_malformed();
-  req_t  request;
-  ack_t  ack;
-  fill_t fill;
-  directed_setup(50, 4);
+  req_t        request;
+  ack_t        ack;
+  fill_t       fill;
+  int unsigned base;
+  int unsigned other;
+  int unsigned past;
+  base  = 50 % CFG.instruments;
+  other = base + 1;
+  directed_setup(base, 4);
 
   // Kind 0 and slot mismatches on a free side
-  expect_request(make_request(REQ_NONE, 50, SIDE_BID, 100, 10), REASON_MALFORMED, "kind 0");
-  request = new_request(50, SIDE_BID, 100, 10);
+  expect_request(make_request(REQ_NONE, base, SIDE_BID, 100, 10), REASON_MALFORMED, "kind 0");
+  request = new_request(base, SIDE_BID, 100, 10);
   request.slot = request.slot + 2;
   expect_request(request, REASON_MALFORMED, "slot of the next instrument");
-  request = new_request(50, SIDE_BID, 100, 10);
+  request = new_request(base, SIDE_BID, 100, 10);
   request.slot = request.slot ^ 11'd1;
   expect_request(request, REASON_MALFORMED, "slot of the other side");
-  request = cancel_request(50, SIDE_ASK);
+  request = cancel_request(base, SIDE_ASK);
   request.side = SIDE_BID;
   expect_request(request, REASON_MALFORMED, "cancel with the side bit flipped");
 
   // MALFORMED ahead of IN_FLIGHT
-  expect_request(new_request(50, SIDE_BID, 100, 10), REASON_NONE, "bid 10 at 100");
-  expect_request(make_request(REQ_NONE, 50, SIDE_BID, 100, 10), REASON_MALFORMED,
+  expect_request(new_request(base, SIDE_BID, 100, 10), REASON_NONE, "bid 10 at 100");
+  expect_request(make_request(REQ_NONE, base, SIDE_BID, 100, 10), REASON_MALFORMED,
                  "kind 0 on a side in flight");
-  request = replace_request(50, SIDE_BID, 100, 10);
+  request = replace_request(base, SIDE_BID, 100, 10);
   request.slot = request.slot + 2;
   expect_request(request, REASON_MALFORMED, "replace with a stray slot, side in flight");
-  expect_side(51, SIDE_BID, 0, FLIGHT_NONE, 0, 0, 0, 0, "instrument 51 untouched");
+  expect_side(other, SIDE_BID, 0, FLIGHT_NONE, 0, 0, 0, 0, "next instrument untouched");
   note("malformed requests rejected");
 
   // Malformed acks pass unchanged and change nothing
-  ack = make_ack(50, SIDE_BID, ACK_ACCEPTED);
+  ack = make_ack(base, SIDE_BID, ACK_ACCEPTED);
   ack.slot = ack.slot + 2;
   push_ack(ack);
-  ack = make_ack(50, SIDE_BID, ACK_ACCEPTED);
+  ack = make_ack(base, SIDE_BID, ACK_ACCEPTED);
   ack.side = SIDE_ASK;
   push_ack(ack);
   settle();
-  expect_side(50, SIDE_BID, 0, FLIGHT_NEW, 0, 0, 10, 100, "bid still in flight");
-  expect_side(51, SIDE_BID, 0, FLIGHT_NONE, 0, 0, 0, 0, "instrument 51 still untouched");
-  expect_side(50, SIDE_ASK, 0, FLIGHT_NONE, 0, 0, 0, 0, "ask untouched");
+  expect_side(base, SIDE_BID, 0, FLIGHT_NEW, 0, 0, 10, 100, "bid still in flight");
+  expect_side(other, SIDE_BID, 0, FLIGHT_NONE, 0, 0, 0, 0, "next instrument still untouched");
+  expect_side(base, SIDE_ASK, 0, FLIGHT_NONE, 0, 0, 0, 0, "ask untouched");
   expect_counter(COUNT_ACK_MALFORMED, 2, "malformed acks");
   expect_counter(COUNT_ACK_IDLE, 0, "idle acks");
 
   // Reserved bits pass as they are
-  ack = make_ack(50, SIDE_BID, ACK_ACCEPTED);
+  ack = make_ack(base, SIDE_BID, ACK_ACCEPTED);
   ack.reserved = 32'hDEAD_BEEF;
   push_ack(ack);
-  fill = make_fill(50, SIDE_BID, 3);
+  fill = make_fill(base, SIDE_BID, 3);
   fill.reserved = 21'h1A_BCDE;
   push_fill(fill);
   settle();
-  expect_side(50, SIDE_BID, 1, FLIGHT_NONE, 7, 100, 7, 0, "bid live, 3 filled");
-  expect_position(50, 3, "after the fill");
+  expect_side(base, SIDE_BID, 1, FLIGHT_NONE, 7, 100, 7, 0, "bid live, 3 filled");
+  expect_position(base, 3, "after the fill");
   expect_counter(COUNT_ACKS, 3, "acks");
   expect_counter(COUNT_FILLS, 1, "fills");
 
   // An instrument past the configured count exists only below 1,024 instruments
   if (CFG.instruments < 1024) begin
-    expect_request(new_request(CFG.instruments, SIDE_BID, 100, 10), REASON_MALFORMED,
-                   "instrument past the count");
-    push_ack(make_ack(CFG.instruments, SIDE_BID, ACK_ACCEPTED));
-    push_fill(make_fill(CFG.instruments, SIDE_BID, 5));
-    settle();
-    expect_counter(COUNT_FILL_MALFORMED, 1, "malformed fills");
+    malformed_range(base);
+    past = 3;
   end else begin
     note("no instrument number lies past 1,024 instruments: range cases need a smaller build");
+    past = 0;
   end
-  expect_counter(reject_counter(REASON_MALFORMED), 6, "malformed rejects");
-  query(50, "instrument 50");
+  expect_counter(reject_counter(REASON_MALFORMED), 6 + past, "malformed rejects");
+  query(base, "base instrument");
+endtask
+
+// Requests, acks and fills naming the first instrument past the count, the last 10-bit number
+// and the base instrument plus 64, which differs from it only in a high bit. Each request is
+// rejected MALFORMED, and each ack and fill passes unchanged and leaves the base instrument's
+// live bid of 7 at 100 and its position of 3 as they were.
+task automatic malformed_range(input int unsigned base);
+  int unsigned beyond[3];
+  beyond = '{CFG.instruments, 1023, base + 64};
+
+  // Reject a new, a replace and a cancel
+  expect_request(new_request(beyond[0], SIDE_BID, 100, 10), REASON_MALFORMED, $sformatf(
+                 "new on instrument %0d", beyond[0]));
+  expect_request(replace_request(beyond[1], SIDE_ASK, 100, 10), REASON_MALFORMED, $sformatf(
+                 "replace on instrument %0d", beyond[1]));
+  expect_request(cancel_request(beyond[2], SIDE_BID), REASON_MALFORMED, $sformatf(
+                 "cancel on instrument %0d", beyond[2]));
+
+  // Pass an ack and a fill of each, with their slots consistent
+  foreach (beyond[b]) begin
+    push_ack(make_ack(beyond[b], SIDE_BID, ACK_ACCEPTED));
+    push_fill(make_fill(beyond[b], SIDE_BID, 5));
+  end
+  settle();
+  note($sformatf("instruments %0d, %0d and %0d rejected and passed", beyond[0], beyond[1], beyond[2]
+       ));
+
+  // Count them as malformed and change no state
+  expect_counter(COUNT_ACKS, 6, "acks with the range cases");
+  expect_counter(COUNT_ACK_MALFORMED, 5, "malformed acks with the range cases");
+  expect_counter(COUNT_ACK_IDLE, 0, "idle acks with the range cases");
+  expect_counter(COUNT_FILLS, 4, "fills with the range cases");
+  expect_counter(COUNT_FILL_MALFORMED, 3, "malformed fills");
+  expect_counter(COUNT_UNMATCHED, 0, "unmatched fill quantity");
+  expect_side(base, SIDE_BID, 1, FLIGHT_NONE, 7, 100, 7, 0, "bid after the range cases");
+  expect_position(base, 3, "position after the range cases");
 endtask
 
 `RISK_TEST("risk_check_quantity", test_risk_check_quantity)

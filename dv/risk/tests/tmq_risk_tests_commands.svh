@@ -318,12 +318,57 @@ task automatic test_risk_cmd_slverr();
     end
   end
   if (CFG.instruments < 1024) begin
-    write_reg(ADDR_LIMIT_WRITE, 32'(CFG.instruments), resp);
-    if (resp != RESP_SLVERR) fail($sformatf("limit write past the count answered %0d", resp));
+    slverr_range();
   end else begin
     note("no instrument number lies past 1,024 instruments: range cases need a smaller build");
   end
   settle();
+endtask
+
+// Commands naming an instrument past the count, at the small build. Instrument 64 + 5 differs
+// from instrument 5 only in a high bit, so a command taken on a truncated number would show on
+// instrument 5, which holds a disabled limit record, position 0 and the last accepted query.
+task automatic slverr_range();
+  logic        [11:0] named [4];
+  int unsigned        beyond[3];
+  logic        [ 1:0] resp;
+  logic        [31:0] value;
+  named  = '{ADDR_LIMIT_WRITE, ADDR_POSITION_LOAD, ADDR_RESET, ADDR_QUERY};
+  beyond = '{CFG.instruments, 1023, 64 + 5};
+
+  // Stage values that a mistaken command would carry
+  write_ok(ADDR_LIMIT_FLAGS, 32'd1);
+  write_ok(ADDR_POSITION_LO, 32'd777);
+
+  // Refuse every command naming an instrument past the count, on both sides for RESET
+  foreach (beyond[b]) begin
+    foreach (named[n]) begin
+      write_reg(named[n], 32'(beyond[b]), resp);
+      if (resp != RESP_SLVERR) begin
+        fail($sformatf(
+             "command to 0x%03h naming instrument %0d answered %0d", named[n], beyond[b], resp));
+      end
+    end
+    write_reg(ADDR_RESET, 32'(beyond[b]) | (32'(SIDE_ASK) << 16), resp);
+    if (resp != RESP_SLVERR) begin
+      fail($sformatf("ask reset naming instrument %0d answered %0d", beyond[b], resp));
+    end
+  end
+  settle();
+  note($sformatf(
+       "commands naming instruments %0d, %0d and %0d refused", beyond[0], beyond[1], beyond[2]));
+
+  // The refused queries left QUERY and STATUS.QUERY_DONE as the accepted query of 5 set them
+  read_reg(ADDR_QUERY, value);
+  if (value != 32'd5) fail($sformatf("QUERY reads %0d after refused queries, expected 5", value));
+  read_reg(ADDR_STATUS, value);
+  if (!value[STATUS_QUERY_DONE]) fail("STATUS.QUERY_DONE cleared by a refused query");
+
+  // Instrument 5 is still disabled at position 0
+  expect_position(5, 0, "instrument 5 after the refused position loads");
+  expect_request(new_request(5, SIDE_BID, 100, 10), REASON_DISABLED,
+                 "instrument 5 after the refused limit writes");
+  query(5, "instrument 5 after the refused commands");
 endtask
 
 // Register read-back: widths, read-only and unmapped addresses
