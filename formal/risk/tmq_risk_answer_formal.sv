@@ -1,0 +1,452 @@
+// Request answer proof harness
+
+// Yosys reads the wrapper first, with the gate's own assertions ignored, because read_slang
+// refuses their implications. The harness then instantiates the wrapper as an elaborated module.
+`ifdef TMQ_FORMAL_DUT
+
+module tmq_risk_answer_formal_dut
+  import tmq_risk_pkg::*;
+#(
+    parameter int unsigned INSTRUMENTS = 2,
+    parameter int unsigned REQUEST_DEPTH = 2,
+    parameter int unsigned ACK_DEPTH = 2,
+    parameter int unsigned FILL_DEPTH = 2
+) (
+    input  logic     clk,
+    input  logic     rst_ni,
+    input  logic     req_valid_i,
+    output logic     req_ready_o,
+    input  req_t     req_i,
+    output logic     req_valid_o,
+    input  logic     req_ready_i,
+    output req_t     req_o,
+    input  logic     ack_valid_i,
+    output logic     ack_ready_o,
+    input  ack_t     ack_i,
+    output logic     ack_valid_o,
+    input  logic     ack_ready_i,
+    output ack_t     ack_o,
+    input  logic     fill_valid_i,
+    output logic     fill_ready_o,
+    input  fill_t    fill_i,
+    output logic     fill_valid_o,
+    input  logic     fill_ready_i,
+    output fill_t    fill_o,
+    input  logic     kill_i,
+    output logic     init_done_o,
+    output logic     cmd_valid_o,
+    output logic     cmd_ready_o,
+    output cmd_t     cmd_o,
+    output logic     convert_valid_o,
+    output logic     convert_ready_o,
+    output req_t     convert_o,
+    output outcome_t outcome_o,
+    output event_t   issued_o
+);
+
+  localparam cfg_t FORMAL_CFG = '{
+      instruments: INSTRUMENTS,
+      request_depth: REQUEST_DEPTH,
+      ack_depth: ACK_DEPTH,
+      fill_depth: FILL_DEPTH
+  };
+
+  // Unused configuration port outputs
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        axi_awready;
+  logic        axi_wready;
+  logic        axi_bvalid;
+  logic [ 1:0] axi_bresp;
+  logic        axi_arready;
+  logic        axi_rvalid;
+  logic [31:0] axi_rdata;
+  logic [ 1:0] axi_rresp;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The script cuts the configuration unit's command and kill outputs, so the harness drives
+  // commands straight into intake and the AXI port stays idle
+  tmq_risk_top #(
+      .CFG(FORMAL_CFG)
+  ) u_top (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (req_valid_i),
+      .req_ready_o  (req_ready_o),
+      .req_i        (req_i),
+      .req_valid_o  (req_valid_o),
+      .req_ready_i  (req_ready_i),
+      .req_o        (req_o),
+      .ack_valid_i  (ack_valid_i),
+      .ack_ready_o  (ack_ready_o),
+      .ack_i        (ack_i),
+      .ack_valid_o  (ack_valid_o),
+      .ack_ready_i  (ack_ready_i),
+      .ack_o        (ack_o),
+      .fill_valid_i (fill_valid_i),
+      .fill_ready_o (fill_ready_o),
+      .fill_i       (fill_i),
+      .fill_valid_o (fill_valid_o),
+      .fill_ready_i (fill_ready_i),
+      .fill_o       (fill_o),
+      .kill_i       (kill_i),
+      .s_axi_awvalid(1'b0),
+      .s_axi_awready(axi_awready),
+      .s_axi_awaddr ('0),
+      .s_axi_awprot ('0),
+      .s_axi_wvalid (1'b0),
+      .s_axi_wready (axi_wready),
+      .s_axi_wdata  ('0),
+      .s_axi_wstrb  ('0),
+      .s_axi_bvalid (axi_bvalid),
+      .s_axi_bready (1'b1),
+      .s_axi_bresp  (axi_bresp),
+      .s_axi_arvalid(1'b0),
+      .s_axi_arready(axi_arready),
+      .s_axi_araddr ('0),
+      .s_axi_arprot ('0),
+      .s_axi_rvalid (axi_rvalid),
+      .s_axi_rready (1'b1),
+      .s_axi_rdata  (axi_rdata),
+      .s_axi_rresp  (axi_rresp)
+  );
+
+  // Bring out the command, conversion and outcome interfaces of the top
+  assign init_done_o     = u_top.init_done;
+  assign cmd_valid_o     = u_top.cmd_valid;
+  assign cmd_ready_o     = u_top.cmd_ready;
+  assign cmd_o           = u_top.cmd;
+  assign convert_valid_o = u_top.convert_valid;
+  assign convert_ready_o = u_top.convert_ready;
+  assign convert_o       = u_top.convert_request;
+  assign outcome_o       = u_top.outcome;
+  assign issued_o        = u_top.issued;
+
+endmodule
+
+`else
+
+module tmq_risk_answer_formal
+  import tmq_risk_pkg::*;
+#(
+    parameter int unsigned INSTRUMENTS = 2,
+    parameter int unsigned REQUEST_DEPTH = 2,
+    parameter int unsigned ACK_DEPTH = 2,
+    parameter int unsigned FILL_DEPTH = 2,
+    parameter int unsigned PB = 4,
+    parameter int unsigned QB = 4
+) (
+    input logic  clk,
+    input logic  rst_ni,
+    input logic  req_valid_in,
+    input req_t  req_in,
+    input logic  req_ready_in,
+    input logic  ack_valid_in,
+    input ack_t  ack_in,
+    input logic  ack_ready_in,
+    input logic  fill_valid_in,
+    input fill_t fill_in,
+    input logic  fill_ready_in,
+    input logic  kill_in
+);
+
+  localparam int unsigned SLOTS = 2 * INSTRUMENTS;
+  localparam int unsigned ENTRY_W = $clog2(REQUEST_DEPTH + 2);
+  localparam int unsigned OUTCOME_DELAY = STAGE_WRITE - STAGE_READ;
+
+  // What the harness keeps of an issued event until its outcome
+  typedef struct packed {
+    logic              valid;
+    event_kind_e       kind;
+    logic [SLOT_W-1:0] slot;
+  } issue_t;
+
+  logic     started;
+  logic     req_ready;
+  logic     req_valid;
+  req_t     req_out;
+  logic     ack_ready;
+  logic     ack_valid;
+  ack_t     ack_out;
+  logic     fill_ready;
+  logic     fill_valid;
+  fill_t    fill_out;
+  logic     init_done;
+  logic     cmd_valid;
+  logic     cmd_ready;
+  cmd_t     cmd;
+  logic     convert_valid;
+  logic     convert_ready;
+  req_t     convert_request;
+  outcome_t outcome;
+  event_t   issued;
+
+  initial started = 1'b0;
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  tmq_risk_answer_formal_dut u_dut (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .req_valid_i    (req_valid_in),
+      .req_ready_o    (req_ready),
+      .req_i          (req_in),
+      .req_valid_o    (req_valid),
+      .req_ready_i    (req_ready_in),
+      .req_o          (req_out),
+      .ack_valid_i    (ack_valid_in),
+      .ack_ready_o    (ack_ready),
+      .ack_i          (ack_in),
+      .ack_valid_o    (ack_valid),
+      .ack_ready_i    (ack_ready_in),
+      .ack_o          (ack_out),
+      .fill_valid_i   (fill_valid_in),
+      .fill_ready_o   (fill_ready),
+      .fill_i         (fill_in),
+      .fill_valid_o   (fill_valid),
+      .fill_ready_i   (fill_ready_in),
+      .fill_o         (fill_out),
+      .kill_i         (kill_in),
+      .init_done_o    (init_done),
+      .cmd_valid_o    (cmd_valid),
+      .cmd_ready_o    (cmd_ready),
+      .cmd_o          (cmd),
+      .convert_valid_o(convert_valid),
+      .convert_ready_o(convert_ready),
+      .convert_o      (convert_request),
+      .outcome_o      (outcome),
+      .issued_o       (issued)
+  );
+
+  // Register the input handshakes
+  logic  past_req_valid;
+  logic  past_req_ready;
+  req_t  past_req;
+  logic  past_ack_valid;
+  logic  past_ack_ready;
+  ack_t  past_ack;
+  logic  past_fill_valid;
+  logic  past_fill_ready;
+  fill_t past_fill;
+  logic  past_cmd_valid;
+  logic  past_cmd_ready;
+  cmd_t  past_cmd;
+  logic  running;
+
+  always @(posedge clk) begin
+    past_req_valid  <= req_valid_in;
+    past_req_ready  <= req_ready;
+    past_req        <= req_in;
+    past_ack_valid  <= ack_valid_in;
+    past_ack_ready  <= ack_ready;
+    past_ack        <= ack_in;
+    past_fill_valid <= fill_valid_in;
+    past_fill_ready <= fill_ready;
+    past_fill       <= fill_in;
+    past_cmd_valid  <= cmd_valid;
+    past_cmd_ready  <= cmd_ready;
+    past_cmd        <= cmd;
+  end
+
+  assign running = started && rst_ni;
+
+  // Handshakes and answers of this cycle
+  logic req_take;
+  logic ack_take;
+  logic forward;
+  logic reject;
+  logic passed_ack;
+
+  assign req_take   = req_valid_in && req_ready;
+  assign ack_take   = ack_valid_in && ack_ready;
+  assign forward    = req_valid && req_ready_in;
+  assign reject     = ack_valid && ack_ready_in && ack_out.reserved_low != '0;
+  assign passed_ack = ack_valid && ack_ready_in && ack_out.reserved_low == '0;
+
+  // Per slot: waiting for an answer, in flight at the source, at the exchange, and an ack of
+  // order entry inside the gate
+  logic [SLOTS-1:0] waiting;
+  logic [SLOTS-1:0] outstanding;
+  logic [SLOTS-1:0] exchange;
+  logic [SLOTS-1:0] acked;
+  req_t [SLOTS-1:0] sent;
+  ack_t [SLOTS-1:0] ack_sent;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      waiting     <= '0;
+      outstanding <= '0;
+      exchange    <= '0;
+      acked       <= '0;
+    end else begin
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        if (req_take && 32'(req_in.slot) == s) begin
+          waiting[s]     <= 1'b1;
+          outstanding[s] <= 1'b1;
+          sent[s]        <= req_in;
+        end
+        if ((forward && 32'(req_out.slot) == s) || (reject && 32'(ack_out.slot) == s)) begin
+          waiting[s] <= 1'b0;
+        end
+        if (forward && 32'(req_out.slot) == s) exchange[s] <= 1'b1;
+        if (ack_take && 32'(ack_in.slot) == s) begin
+          exchange[s] <= 1'b0;
+          acked[s]    <= 1'b1;
+          ack_sent[s] <= ack_in;
+        end
+        if ((reject || passed_ack) && 32'(ack_out.slot) == s) outstanding[s] <= 1'b0;
+        if (passed_ack && 32'(ack_out.slot) == s) acked[s] <= 1'b0;
+      end
+    end
+  end
+
+  // Requests handshaked and not yet issued, in order, and issued events on their way to
+  // their outcome
+  req_t   [  REQUEST_DEPTH:0] entry;
+  logic   [      ENTRY_W-1:0] entered;
+  issue_t [OUTCOME_DELAY-1:0] delayed;
+  logic                       issue_request;
+
+  assign issue_request = issued.valid && issued.kind == EVENT_REQUEST && entered != '0;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      entered <= '0;
+      delayed <= '0;
+    end else begin
+      req_t [REQUEST_DEPTH:0] next_entry;
+      logic [ENTRY_W-1:0] next_entered;
+      next_entry   = entry;
+      next_entered = entered;
+      if (issue_request) begin
+        for (int unsigned n = 0; n < REQUEST_DEPTH; n++) next_entry[n] = next_entry[n+1];
+        next_entered = next_entered - 1'b1;
+      end
+      if (req_take && 32'(next_entered) <= REQUEST_DEPTH) begin
+        next_entry[next_entered] = req_in;
+        next_entered = next_entered + 1'b1;
+      end
+      entry <= next_entry;
+      entered <= next_entered;
+      delayed <= {
+        delayed[OUTCOME_DELAY-2:0],
+        issue_t'{valid: issued.valid, kind: issued.kind, slot: issued.slot}
+      };
+    end
+  end
+
+  // Reset for one cycle, then hold every offered beat until taken. The source keeps one
+  // request per slot until its answer has come back on the ack output, and order entry acks
+  // each forwarded request once. Requests of kind none are allowed and must be rejected.
+  // Prices, quantities and command values are kept small, and fields that no property reads
+  // are held at zero.
+  always_comb begin
+    if (!started) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+    if (!running) begin
+      assume (!req_valid_in && !ack_valid_in && !fill_valid_in);
+    end
+    if (!running || !init_done) begin
+      assume (!cmd_valid);
+    end
+    if (running && past_req_valid && !past_req_ready) begin
+      assume (req_valid_in && req_in == past_req);
+    end
+    if (running && past_ack_valid && !past_ack_ready) begin
+      assume (ack_valid_in && ack_in == past_ack);
+    end
+    if (running && past_fill_valid && !past_fill_ready) begin
+      assume (fill_valid_in && fill_in == past_fill);
+    end
+    if (running && past_cmd_valid && !past_cmd_ready) begin
+      assume (cmd_valid && cmd == past_cmd);
+    end
+    assume (32'(cmd.instrument) < INSTRUMENTS);
+    assume (cmd.value < (1 << 20));
+    assume (req_in.generation == '0 && req_in.seq_num == '0);
+    assume (ack_in.reserved == '0 && fill_in.reserved == '0);
+    assume (cmd.limit == '0);
+    assume (req_in.price < (1 << PB) && req_in.quantity < (1 << QB));
+    assume (fill_in.quantity < (1 << QB) && fill_in.quantity > -(1 << QB));
+    if (req_valid_in) begin
+      assume (32'(req_in.instrument) < INSTRUMENTS);
+      assume (req_in.slot == {req_in.instrument, req_in.side});
+      assume (!outstanding[req_in.slot]);
+    end
+    if (ack_valid_in) begin
+      assume (32'(ack_in.instrument) < INSTRUMENTS);
+      assume (ack_in.slot == {ack_in.instrument, ack_in.side});
+      assume (ack_in.reserved_low == '0);
+      assume (exchange[ack_in.slot]);
+    end
+  end
+
+  // Properties
+  always_comb begin
+    if (running) begin
+      // 1. A forwarded request answers the request waiting on its slot, bit for bit
+      if (forward) begin
+        assert (32'(req_out.slot) < SLOTS);
+        assert (waiting[req_out.slot]);
+        assert (req_out == sent[req_out.slot]);
+      end
+
+      // 2. A reject answers the request waiting on its slot, with a reason
+      if (reject) begin
+        assert (32'(ack_out.slot) < SLOTS);
+        assert (waiting[ack_out.slot]);
+        assert (ack_out.instrument == sent[ack_out.slot].instrument);
+        assert (ack_out.side == sent[ack_out.slot].side);
+        assert (ack_out.status == ACK_REJECT_OTHER);
+        assert (ack_out.reserved_low <= 8'(REASONS));
+      end
+
+      // 3. Never both answers at once
+      assert (!(forward && reject && req_out.slot == ack_out.slot));
+
+      // 4. Every ack of order entry comes back once and unchanged
+      if (passed_ack) begin
+        assert (32'(ack_out.slot) < SLOTS);
+        assert (acked[ack_out.slot]);
+        assert (ack_out == ack_sent[ack_out.slot]);
+      end
+
+      // 5. Intake issues every request once, in handshake order
+      if (issued.valid && issued.kind == EVENT_REQUEST) begin
+        assert (entered != '0);
+        assert (req_t'(issued.payload[$bits(req_t)-1:0]) == entry[0]);
+      end
+      assert (32'(entered) <= REQUEST_DEPTH);
+
+      // 6. Every issued request or conversion has its outcome when the pipeline says, and
+      // nothing else passes or is rejected
+      if (delayed[OUTCOME_DELAY-1].valid && delayed[OUTCOME_DELAY-1].kind == EVENT_REQUEST) begin
+        assert (outcome.valid && outcome.kind inside {OUTCOME_PASS, OUTCOME_REJECT});
+        assert (outcome.slot == delayed[OUTCOME_DELAY-1].slot && !outcome.converted);
+      end else if (delayed[OUTCOME_DELAY-1].valid && delayed[OUTCOME_DELAY-1].kind == EVENT_KILL)
+          begin
+        assert (outcome.valid && outcome.kind == OUTCOME_REJECT && outcome.converted);
+        assert (outcome.reason == REASON_KILL);
+        assert (outcome.slot == delayed[OUTCOME_DELAY-1].slot);
+      end else begin
+        assert (!outcome.valid || !(outcome.kind inside {OUTCOME_PASS, OUTCOME_REJECT}));
+      end
+    end
+  end
+
+  // Reach a forwarded request, a reject, a kill conversion and its reject
+  always_comb begin
+    if (running) begin
+      cover (forward && req_out.kind == REQ_NEW);
+      cover (reject && ack_out.reserved_low != 8'(REASON_KILL));
+      cover (convert_valid && convert_ready);
+      cover (reject && ack_out.reserved_low == 8'(REASON_KILL));
+    end
+  end
+
+endmodule
+
+`endif

@@ -1,0 +1,540 @@
+// Exposure limit proof harness
+
+// Yosys reads the wrapper first, with the gate's own assertions ignored, because read_slang
+// refuses their implications. The harness then instantiates the wrapper as an elaborated module.
+`ifdef TMQ_FORMAL_DUT
+
+module tmq_risk_exposure_formal_dut
+  import tmq_risk_pkg::*;
+#(
+    parameter int unsigned INSTRUMENTS = 2,
+    parameter int unsigned REQUEST_DEPTH = 2,
+    parameter int unsigned ACK_DEPTH = 2,
+    parameter int unsigned FILL_DEPTH = 2
+) (
+    input  logic     clk,
+    input  logic     rst_ni,
+    input  logic     req_valid_i,
+    output logic     req_ready_o,
+    input  req_t     req_i,
+    output logic     req_valid_o,
+    input  logic     req_ready_i,
+    output req_t     req_o,
+    input  logic     ack_valid_i,
+    output logic     ack_ready_o,
+    input  ack_t     ack_i,
+    output logic     ack_valid_o,
+    input  logic     ack_ready_i,
+    output ack_t     ack_o,
+    input  logic     fill_valid_i,
+    output logic     fill_ready_o,
+    input  fill_t    fill_i,
+    output logic     fill_valid_o,
+    input  logic     fill_ready_i,
+    output fill_t    fill_o,
+    input  logic     kill_i,
+    output logic     init_done_o,
+    output logic     cmd_valid_o,
+    output logic     cmd_ready_o,
+    output cmd_t     cmd_o,
+    output logic     convert_valid_o,
+    output logic     convert_ready_o,
+    output req_t     convert_o,
+    output outcome_t outcome_o
+);
+
+  localparam cfg_t FORMAL_CFG = '{
+      instruments: INSTRUMENTS,
+      request_depth: REQUEST_DEPTH,
+      ack_depth: ACK_DEPTH,
+      fill_depth: FILL_DEPTH
+  };
+
+  // Unused configuration port outputs
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        axi_awready;
+  logic        axi_wready;
+  logic        axi_bvalid;
+  logic [ 1:0] axi_bresp;
+  logic        axi_arready;
+  logic        axi_rvalid;
+  logic [31:0] axi_rdata;
+  logic [ 1:0] axi_rresp;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The script cuts the configuration unit's command and kill outputs, so the harness drives
+  // commands straight into intake and the AXI port stays idle
+  tmq_risk_top #(
+      .CFG(FORMAL_CFG)
+  ) u_top (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (req_valid_i),
+      .req_ready_o  (req_ready_o),
+      .req_i        (req_i),
+      .req_valid_o  (req_valid_o),
+      .req_ready_i  (req_ready_i),
+      .req_o        (req_o),
+      .ack_valid_i  (ack_valid_i),
+      .ack_ready_o  (ack_ready_o),
+      .ack_i        (ack_i),
+      .ack_valid_o  (ack_valid_o),
+      .ack_ready_i  (ack_ready_i),
+      .ack_o        (ack_o),
+      .fill_valid_i (fill_valid_i),
+      .fill_ready_o (fill_ready_o),
+      .fill_i       (fill_i),
+      .fill_valid_o (fill_valid_o),
+      .fill_ready_i (fill_ready_i),
+      .fill_o       (fill_o),
+      .kill_i       (kill_i),
+      .s_axi_awvalid(1'b0),
+      .s_axi_awready(axi_awready),
+      .s_axi_awaddr ('0),
+      .s_axi_awprot ('0),
+      .s_axi_wvalid (1'b0),
+      .s_axi_wready (axi_wready),
+      .s_axi_wdata  ('0),
+      .s_axi_wstrb  ('0),
+      .s_axi_bvalid (axi_bvalid),
+      .s_axi_bready (1'b1),
+      .s_axi_bresp  (axi_bresp),
+      .s_axi_arvalid(1'b0),
+      .s_axi_arready(axi_arready),
+      .s_axi_araddr ('0),
+      .s_axi_arprot ('0),
+      .s_axi_rvalid (axi_rvalid),
+      .s_axi_rready (1'b1),
+      .s_axi_rdata  (axi_rdata),
+      .s_axi_rresp  (axi_rresp)
+  );
+
+  // Bring out the command, conversion and outcome interfaces of the top
+  assign init_done_o     = u_top.init_done;
+  assign cmd_valid_o     = u_top.cmd_valid;
+  assign cmd_ready_o     = u_top.cmd_ready;
+  assign cmd_o           = u_top.cmd;
+  assign convert_valid_o = u_top.convert_valid;
+  assign convert_ready_o = u_top.convert_ready;
+  assign convert_o       = u_top.convert_request;
+  assign outcome_o       = u_top.outcome;
+
+endmodule
+
+`else
+
+module tmq_risk_exposure_formal
+  import tmq_risk_pkg::*;
+#(
+    parameter int unsigned INSTRUMENTS = 2,
+    parameter int unsigned REQUEST_DEPTH = 2,
+    parameter int unsigned ACK_DEPTH = 2,
+    parameter int unsigned FILL_DEPTH = 2,
+    parameter int unsigned PB = 4,
+    parameter int unsigned QB = 4
+) (
+    input logic  clk,
+    input logic  rst_ni,
+    input logic  req_valid_in,
+    input req_t  req_in,
+    input logic  req_ready_in,
+    input logic  ack_valid_in,
+    input ack_t  ack_in,
+    input logic  ack_ready_in,
+    input logic  fill_valid_in,
+    input fill_t fill_in,
+    input logic  fill_ready_in,
+    input logic  kill_in
+);
+
+  localparam int unsigned SLOTS = 2 * INSTRUMENTS;
+  localparam int unsigned SUM_W = POS_W + 3;
+
+  // The gate's view of one side, as the specification updates it
+  typedef struct packed {
+    logic              live;
+    flight_e           flight;
+    logic [QTY_W-1:0]  live_quantity;
+    logic [OPEN_W-1:0] open_quantity;
+  } side_view_t;
+
+  logic     started;
+  logic     req_ready;
+  logic     req_valid;
+  req_t     req_out;
+  logic     ack_ready;
+  logic     ack_valid;
+  ack_t     ack_out;
+  logic     fill_ready;
+  logic     fill_valid;
+  fill_t    fill_out;
+  logic     init_done;
+  logic     cmd_valid;
+  logic     cmd_ready;
+  cmd_t     cmd;
+  logic     convert_valid;
+  logic     convert_ready;
+  req_t     convert_request;
+  outcome_t outcome;
+
+  initial started = 1'b0;
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  tmq_risk_exposure_formal_dut u_dut (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .req_valid_i    (req_valid_in),
+      .req_ready_o    (req_ready),
+      .req_i          (req_in),
+      .req_valid_o    (req_valid),
+      .req_ready_i    (req_ready_in),
+      .req_o          (req_out),
+      .ack_valid_i    (ack_valid_in),
+      .ack_ready_o    (ack_ready),
+      .ack_i          (ack_in),
+      .ack_valid_o    (ack_valid),
+      .ack_ready_i    (ack_ready_in),
+      .ack_o          (ack_out),
+      .fill_valid_i   (fill_valid_in),
+      .fill_ready_o   (fill_ready),
+      .fill_i         (fill_in),
+      .fill_valid_o   (fill_valid),
+      .fill_ready_i   (fill_ready_in),
+      .fill_o         (fill_out),
+      .kill_i         (kill_in),
+      .init_done_o    (init_done),
+      .cmd_valid_o    (cmd_valid),
+      .cmd_ready_o    (cmd_ready),
+      .cmd_o          (cmd),
+      .convert_valid_o(convert_valid),
+      .convert_ready_o(convert_ready),
+      .convert_o      (convert_request),
+      .outcome_o      (outcome)
+  );
+
+  // Register the input handshakes
+  logic  past_req_valid;
+  logic  past_req_ready;
+  req_t  past_req;
+  logic  past_ack_valid;
+  logic  past_ack_ready;
+  ack_t  past_ack;
+  logic  past_fill_valid;
+  logic  past_fill_ready;
+  fill_t past_fill;
+  logic  past_cmd_valid;
+  logic  past_cmd_ready;
+  cmd_t  past_cmd;
+  logic  running;
+
+  always @(posedge clk) begin
+    past_req_valid  <= req_valid_in;
+    past_req_ready  <= req_ready;
+    past_req        <= req_in;
+    past_ack_valid  <= ack_valid_in;
+    past_ack_ready  <= ack_ready;
+    past_ack        <= ack_in;
+    past_fill_valid <= fill_valid_in;
+    past_fill_ready <= fill_ready;
+    past_fill       <= fill_in;
+    past_cmd_valid  <= cmd_valid;
+    past_cmd_ready  <= cmd_ready;
+    past_cmd        <= cmd;
+  end
+
+  assign running = started && rst_ni;
+
+  // Side updates of the specification
+  function automatic side_view_t after_ack(side_view_t view, ack_status_e status);
+    side_view_t next;
+    next = view;
+    if (view.flight == FLIGHT_NONE) return next;
+    next.flight = FLIGHT_NONE;
+    if (status == ACK_ACCEPTED && view.flight == FLIGHT_NEW) begin
+      next.live = 1'b1;
+      next.live_quantity = view.open_quantity[QTY_W-1:0];
+    end else if (status == ACK_ACCEPTED && view.flight == FLIGHT_REPLACE) begin
+      next.live = 1'b1;
+      next.live_quantity = QTY_W'(view.open_quantity - OPEN_W'(view.live_quantity));
+      next.open_quantity = view.open_quantity - OPEN_W'(view.live_quantity);
+    end else if ((status == ACK_ACCEPTED && view.flight == FLIGHT_CANCEL) ||
+                 (status == ACK_REJECT_UNKNOWN && view.flight != FLIGHT_NEW)) begin
+      next.live = 1'b0;
+      next.live_quantity = '0;
+      next.open_quantity = '0;
+    end else begin
+      next.open_quantity = OPEN_W'(view.live_quantity);
+    end
+    return next;
+  endfunction
+
+  function automatic side_view_t after_fill(side_view_t view, logic [OPEN_W-1:0] amount);
+    side_view_t next;
+    next = view;
+    next.live_quantity = (OPEN_W'(view.live_quantity) > amount) ?
+        QTY_W'(OPEN_W'(view.live_quantity) - amount) : '0;
+    next.open_quantity = (view.open_quantity > amount) ? view.open_quantity - amount : '0;
+    return next;
+  endfunction
+
+  function automatic side_view_t after_pass(side_view_t view, req_t req);
+    side_view_t next;
+    next = view;
+    if (req.kind == REQ_CANCEL) begin
+      next.flight = FLIGHT_CANCEL;
+    end else begin
+      next.flight = (req.kind == REQ_NEW) ? FLIGHT_NEW : FLIGHT_REPLACE;
+      next.open_quantity = view.open_quantity + OPEN_W'(req.quantity);
+    end
+    return next;
+  endfunction
+
+  localparam logic signed [POS_W:0] POSITION_MAX = {2'b00, {(POS_W - 1) {1'b1}}};
+  localparam logic signed [POS_W:0] POSITION_MIN = {2'b11, {(POS_W - 1) {1'b0}}};
+
+  // Add a fill to a position, stopping at the bounds
+  function automatic logic [POS_W-1:0] add_position(logic [POS_W-1:0] position,
+                                                    logic signed [QTY_W-1:0] delta);
+    logic signed [POS_W:0] sum;
+    sum = $signed({position[POS_W-1], position}) + (POS_W + 1)'(delta);
+    if (sum > POSITION_MAX) return POSITION_MAX[POS_W-1:0];
+    if (sum < POSITION_MIN) return POSITION_MIN[POS_W-1:0];
+    return sum[POS_W-1:0];
+  endfunction
+
+  // Handshakes and answers of this cycle
+  logic req_take;
+  logic ack_take;
+  logic fill_take;
+  logic cmd_take;
+  logic forward;
+  logic reject;
+  logic passed_ack;
+
+  assign req_take   = req_valid_in && req_ready;
+  assign ack_take   = ack_valid_in && ack_ready;
+  assign fill_take  = fill_valid_in && fill_ready;
+  assign cmd_take   = cmd_valid && cmd_ready;
+  assign forward    = req_valid && req_ready_in;
+  assign reject     = ack_valid && ack_ready_in && ack_out.reserved_low != '0;
+  assign passed_ack = ack_valid && ack_ready_in && ack_out.reserved_low == '0;
+
+  // Shadow state. A request that has not been answered keeps a second view of its side, as
+  // if it had passed, and its answer picks one.
+  side_view_t  [      SLOTS-1:0]              view;
+  side_view_t  [      SLOTS-1:0]              view_if_passed;
+  logic        [      SLOTS-1:0]              undecided;
+  logic        [      SLOTS-1:0]              breach;
+  logic        [      SLOTS-1:0]              outstanding;
+  logic        [      SLOTS-1:0]              exchange;
+  logic        [INSTRUMENTS-1:0][  POS_W-1:0] position;
+  logic        [INSTRUMENTS-1:0][LIMIT_W-1:0] long_limit;
+  logic        [INSTRUMENTS-1:0][LIMIT_W-1:0] short_limit;
+
+  side_view_t  [      SLOTS-1:0]              view_next;
+  side_view_t  [      SLOTS-1:0]              view_if_passed_next;
+  logic        [INSTRUMENTS-1:0][  POS_W-1:0] position_next;
+  logic        [INSTRUMENTS-1:0][LIMIT_W-1:0] long_limit_next;
+  logic        [INSTRUMENTS-1:0][LIMIT_W-1:0] short_limit_next;
+  logic                                       request_breach;
+  logic signed [      SUM_W-1:0]              exposure;
+  logic signed [      SUM_W-1:0]              limit;
+
+  // Apply this cycle's handshakes in issue order: ack, fill, command, request
+  always_comb begin
+    view_next = view;
+    view_if_passed_next = view_if_passed;
+    position_next = position;
+    long_limit_next = long_limit;
+    short_limit_next = short_limit;
+    request_breach = 1'b0;
+    exposure = '0;
+    limit = '0;
+
+    if (ack_take) begin
+      view_next[ack_in.slot] = after_ack(view_next[ack_in.slot], ack_in.status);
+      view_if_passed_next[ack_in.slot] = after_ack(view_if_passed_next[ack_in.slot], ack_in.status);
+    end
+
+    if (fill_take && 32'(fill_in.instrument) < INSTRUMENTS) begin
+      logic signed [OPEN_W-1:0] delta;
+      logic        [OPEN_W-1:0] amount;
+      logic        [SLOT_W-1:0] slot;
+      delta = OPEN_W'(fill_in.quantity);
+      amount = (delta < 0) ? -delta : delta;
+      slot = {fill_in.instrument, fill_in.side};
+      view_next[slot] = after_fill(view_next[slot], amount);
+      view_if_passed_next[slot] = after_fill(view_if_passed_next[slot], amount);
+      position_next[fill_in.instrument] =
+          add_position(position_next[fill_in.instrument], fill_in.quantity);
+    end
+
+    if (cmd_take) begin
+      case (cmd.op)
+        CMD_LIMIT: begin
+          long_limit_next[cmd.instrument]  = cmd.limit.long_limit;
+          short_limit_next[cmd.instrument] = cmd.limit.short_limit;
+        end
+        CMD_POSITION: position_next[cmd.instrument] = cmd.value[POS_W-1:0];
+        CMD_RESET: begin
+          view_next[{cmd.instrument, cmd.side}] = '0;
+          view_if_passed_next[{cmd.instrument, cmd.side}] = '0;
+        end
+        default: ;
+      endcase
+    end
+
+    if (req_take) begin
+      view_if_passed_next[req_in.slot] = after_pass(view_next[req_in.slot], req_in);
+      if (req_in.side == SIDE_BID) begin
+        exposure = SUM_W'($signed(position_next[req_in.instrument])) +
+            SUM_W'(view_next[req_in.slot].open_quantity) + SUM_W'(req_in.quantity);
+        limit = SUM_W'(long_limit_next[req_in.instrument]);
+      end else begin
+        exposure = SUM_W'(view_next[req_in.slot].open_quantity) + SUM_W'(req_in.quantity) -
+            SUM_W'($signed(position_next[req_in.instrument]));
+        limit = SUM_W'(short_limit_next[req_in.instrument]);
+      end
+      request_breach = req_in.kind inside {REQ_NEW, REQ_REPLACE} && exposure > limit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      view           <= '0;
+      view_if_passed <= '0;
+      undecided      <= '0;
+      breach         <= '0;
+      outstanding    <= '0;
+      exchange       <= '0;
+      position       <= '0;
+      long_limit     <= '0;
+      short_limit    <= '0;
+    end else begin
+      view           <= view_next;
+      view_if_passed <= view_if_passed_next;
+      position       <= position_next;
+      long_limit     <= long_limit_next;
+      short_limit    <= short_limit_next;
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        if (req_take && 32'(req_in.slot) == s) begin
+          undecided[s]   <= 1'b1;
+          breach[s]      <= request_breach;
+          outstanding[s] <= 1'b1;
+        end
+        if (forward && 32'(req_out.slot) == s) begin
+          view[s]      <= view_if_passed_next[s];
+          undecided[s] <= 1'b0;
+          exchange[s]  <= 1'b1;
+        end
+        if (reject && 32'(ack_out.slot) == s) undecided[s] <= 1'b0;
+        if (ack_take && 32'(ack_in.slot) == s) exchange[s] <= 1'b0;
+        if ((reject || passed_ack) && 32'(ack_out.slot) == s) outstanding[s] <= 1'b0;
+      end
+    end
+  end
+
+  // Reset for one cycle, then hold every offered beat until taken. The source keeps one
+  // request per slot until its answer has come back on the ack output, and order entry acks
+  // each forwarded request once and reports fills in any order. Prices, quantities, limits,
+  // command values and loaded positions are narrowed to keep the products and sums small, and
+  // fields that nothing reads are held at zero.
+  always_comb begin
+    if (!started) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+    if (!running) begin
+      assume (!req_valid_in && !ack_valid_in && !fill_valid_in);
+    end
+    if (!running || !init_done) begin
+      assume (!cmd_valid);
+    end
+    if (running && past_req_valid && !past_req_ready) begin
+      assume (req_valid_in && req_in == past_req);
+    end
+    if (running && past_ack_valid && !past_ack_ready) begin
+      assume (ack_valid_in && ack_in == past_ack);
+    end
+    if (running && past_fill_valid && !past_fill_ready) begin
+      assume (fill_valid_in && fill_in == past_fill);
+    end
+    if (running && past_cmd_valid && !past_cmd_ready) begin
+      assume (cmd_valid && cmd == past_cmd);
+    end
+    assume (32'(cmd.instrument) < INSTRUMENTS);
+    assume (cmd.op == CMD_POSITION || cmd.value < (1 << 20));
+    assume (cmd.limit.reference < (1 << (PB + 1)) && cmd.limit.collar < (1 << (PB + 1)));
+    assume (cmd.limit.max_quantity < (1 << (QB + 1)));
+    assume (cmd.limit.max_notional < (1 << (PB + QB + 1)));
+    assume (req_in.generation == '0 && req_in.seq_num == '0);
+    assume (ack_in.reserved == '0 && fill_in.reserved == '0);
+    if (cmd_valid && cmd.op == CMD_LIMIT) begin
+      assume (cmd.limit.long_limit < (1 << (QB + 2)) && cmd.limit.short_limit < (1 << (QB + 2)));
+    end
+    if (cmd_valid && cmd.op == CMD_POSITION) begin
+      assume ($signed(cmd.value) < (1 << (QB + 1)) && $signed(cmd.value) > -(1 << (QB + 1)));
+    end
+    if (req_valid_in) begin
+      assume (32'(req_in.instrument) < INSTRUMENTS);
+      assume (req_in.slot == {req_in.instrument, req_in.side});
+      assume (!outstanding[req_in.slot]);
+      assume (req_in.price < (1 << PB));
+      assume (req_in.quantity < (1 << QB));
+    end
+    if (ack_valid_in) begin
+      assume (32'(ack_in.instrument) < INSTRUMENTS);
+      assume (ack_in.slot == {ack_in.instrument, ack_in.side});
+      assume (ack_in.reserved_low == '0);
+      assume (exchange[ack_in.slot]);
+    end
+    if (fill_valid_in) begin
+      assume (32'(fill_in.instrument) < INSTRUMENTS);
+      assume (fill_in.quantity < (1 << QB) && fill_in.quantity > -(1 << QB));
+    end
+  end
+
+  // Properties
+  always_comb begin
+    if (running && forward) begin
+      // 1. No bid new or replace leaves when position plus open buys after it passes the long
+      // limit, and no ask when open sells after it less the position passes the short limit
+      assert (32'(req_out.slot) < SLOTS);
+      assert (undecided[req_out.slot]);
+      assert (!breach[req_out.slot]);
+    end
+  end
+
+  // Reach a bid forwarded exactly at its long limit, an ask at its short limit, a LONG and a
+  // SHORT reject, and a kill conversion
+  logic [SLOTS-1:0] at_limit;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      at_limit <= '0;
+    end else begin
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        if (req_take && 32'(req_in.slot) == s) begin
+          at_limit[s] <= req_in.kind inside {REQ_NEW, REQ_REPLACE} && exposure == limit &&
+              limit != '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (running) begin
+      cover (forward && req_out.side == SIDE_BID && at_limit[req_out.slot]);
+      cover (forward && req_out.side == SIDE_ASK && at_limit[req_out.slot]);
+      cover (reject && ack_out.reserved_low == 8'(REASON_LONG));
+      cover (reject && ack_out.reserved_low == 8'(REASON_SHORT));
+      cover (convert_valid && convert_ready);
+    end
+  end
+
+endmodule
+
+`endif
