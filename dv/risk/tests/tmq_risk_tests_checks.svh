@@ -877,6 +877,9 @@ task automatic test_risk_check_malformed();
     past = 3;
   end else begin
     note("no instrument number lies past 1,024 instruments: range cases need a smaller build");
+`ifdef TMQ_RISK_SMALL
+    fail("built for the small configuration but at 1,024 instruments: range cases not run");
+`endif
     past = 0;
   end
   expect_counter(reject_counter(REASON_MALFORMED), 6 + past, "malformed rejects");

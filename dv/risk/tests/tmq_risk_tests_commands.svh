@@ -321,6 +321,9 @@ task automatic test_risk_cmd_slverr();
     slverr_range();
   end else begin
     note("no instrument number lies past 1,024 instruments: range cases need a smaller build");
+`ifdef TMQ_RISK_SMALL
+    fail("built for the small configuration but at 1,024 instruments: range cases not run");
+`endif
   end
   settle();
 endtask
