@@ -9,7 +9,14 @@ module tmq_risk_tb;
   import tmq_risk_model_pkg::*;
   import tmq_risk_tb_pkg::*;
 
+`ifdef TMQ_GATE_LEVEL
   localparam cfg_t CFG = CFG_DEFAULT;
+`elsif TMQ_RISK_SMALL
+  // Sizes at which instrument fields reach past the count and the FIFOs and credits run full
+  localparam cfg_t CFG = '{instruments: 40, request_depth: 4, ack_depth: 4, fill_depth: 4};
+`else
+  localparam cfg_t CFG = CFG_DEFAULT;
+`endif
   // Readies rise by cycle instruments + 16, counted from the first cycle after reset as 0; the
   // testbench numbers that cycle -1
   localparam longint READY_LIMIT = longint'(CFG.instruments) + 15;
@@ -88,13 +95,17 @@ module tmq_risk_tb;
   logic  [31:0] rdata;
   logic  [ 1:0] rresp;
 
-  // Design under test
+  // Design under test. The netlist has no parameters and is synthesized at the default sizes.
+`ifdef TMQ_GATE_LEVEL
+  tmq_risk_top u_dut (
+`else
   tmq_risk_top #(
       .CFG   (CFG),
       .req_t (req_t),
       .ack_t (ack_t),
       .fill_t(fill_t)
   ) u_dut (
+`endif
       .clk          (clk),
       .rst_ni       (rst_ni),
       .req_valid_i  (req_in_valid),

@@ -65,27 +65,37 @@ endtask
 // releases its notional
 task automatic kill_full_fifo(input bit by_register);
   int unsigned first;
+  int unsigned depth;
   int unsigned cancels;
   int unsigned news;
-  first = 110;
+  longint      held;
+  first = CFG.instruments >= 130 ? 110 : 10;
+  depth = CFG.request_depth;
   directed_setup(first, 20);
   expect_request(new_request(first + 1, SIDE_BID, 90, 5), REASON_NONE, "bid 5 at 90");
   report_ack(first + 1, SIDE_BID, ACK_ACCEPTED);
   u_order_entry.hold();
 
-  // Eleven news, a replace and four cancels fill the gate, four news wait at the input
-  for (int unsigned n = 0; n < 16; n++) begin
-    if (n % 4 == 2) push_request(cancel_request(first + n / 4, SIDE_ASK));
-    else if (n == 1) push_request(replace_request(first + n, SIDE_BID, 64'(100 + n), 10));
-    else push_request(new_request(first + n, SIDE_BID, 64'(100 + n), 10));
+  // One request per credit fills the gate (every fourth a cancel, the second a replace), four
+  // news wait at the input
+  held = 450;
+  cancels = 0;
+  for (int unsigned n = 0; n < depth; n++) begin
+    if (n % 4 == 2) begin
+      push_request(cancel_request(first + n / 4, SIDE_ASK));
+      cancels++;
+    end else begin
+      if (n == 1) push_request(replace_request(first + n, SIDE_BID, 64'(100 + n), 10));
+      else push_request(new_request(first + n, SIDE_BID, 64'(100 + n), 10));
+      held += 10 * (100 + longint'(n));
+    end
   end
-  for (int unsigned n = 16; n < 20; n++)
+  for (int unsigned n = depth; n < depth + 4; n++)
     push_request(new_request(first + n, SIDE_BID, 64'(100 + n), 10));
   step(60);
   if (req_in_ready) fail("request input open with the gate full");
   if (u_source.pending() != 4) fail($sformatf("%0d requests wait, expected 4", u_source.pending()));
-  expect_open_notional(450 + 10 * (12 * 100 + 1 + 3 + 4 + 5 + 7 + 8 + 9 + 11 + 12 + 13 + 15),
-                       "eleven news and a replace held");
+  expect_open_notional(held, "news and a replace held");
 
   // Kill with the port still stalled, then open it
   port_beats.delete();
@@ -97,38 +107,40 @@ task automatic kill_full_fifo(input bit by_register);
   port_watch = 1'b0;
 
   // The offered new left first, then only the cancels
-  cancels = 0;
   news = 0;
   foreach (port_beats[n]) begin
-    if (port_beats[n].kind == REQ_CANCEL) cancels++;
-    else news++;
+    if (port_beats[n].kind != REQ_CANCEL) news++;
   end
   if (port_beats.size() == 0 || port_beats[0].kind != REQ_NEW ||
       int'(port_beats[0].instrument) != first) begin
     fail("the new offered before the kill did not leave first");
   end
-  if (news != 1 || cancels != 4) begin
-    fail($sformatf("%0d news and %0d cancels left after the kill, expected 1 and 4", news, cancels
+  if (news != 1 || port_beats.size() != 1 + cancels) begin
+    fail($sformatf(
+         "%0d news and %0d cancels left after the kill, expected 1 and %0d",
+         news,
+         port_beats.size() - news,
+         cancels
          ));
   end
   expect_open_notional(1_000 + 450, "only the offered new and the old bid open");
   expect_side(first + 1, SIDE_BID, 1, FLIGHT_NONE, 5, 90, 5, 0, "converted replace released");
   expect_side(first + 3, SIDE_BID, 0, FLIGHT_NONE, 0, 0, 0, 0, "converted new released");
   expect_side(first, SIDE_BID, 0, FLIGHT_NEW, 0, 0, 10, 100, "offered new in flight");
-  expect_counter(COUNT_PASSED_NEW, 12, "news passed before the kill");
+  expect_counter(COUNT_PASSED_NEW, depth - cancels, "news passed before the kill");
   expect_counter(COUNT_PASSED_REPLACE, 1, "replace passed before the kill");
-  expect_counter(COUNT_PASSED_CANCEL, 4, "cancels");
-  expect_counter(reject_counter(REASON_KILL), 15, "eleven conversions and four rejects");
+  expect_counter(COUNT_PASSED_CANCEL, cancels, "cancels");
+  expect_counter(reject_counter(REASON_KILL), depth - cancels + 3, "conversions and four rejects");
   note($sformatf(
        "kill by %s: %0d news and %0d cancels left, the rest rejected",
        by_register ? "register" : "kill_i",
        news,
-       cancels
+       port_beats.size() - news
        ));
 
   // Answer what left, release the kill
   report_ack(first, SIDE_BID, ACK_ACCEPTED);
-  for (int unsigned n = 0; n < 4; n++) report_ack(first + n, SIDE_ASK, ACK_REJECT_UNKNOWN);
+  for (int unsigned n = 0; n < cancels; n++) report_ack(first + n, SIDE_ASK, ACK_REJECT_UNKNOWN);
   drive_kill(by_register, 1'b0);
   expect_request(new_request(first + 3, SIDE_BID, 103, 10), REASON_NONE, "new after the release");
   expect_request(replace_request(first + 1, SIDE_BID, 101, 10), REASON_NONE,

@@ -237,12 +237,14 @@ endtask
 
 // Everything at once: commands, kill pulses, malformed and stray records, back-pressure
 task automatic test_risk_random_mixed();
-  traffic_t traffic;
-  bit       done;
+  traffic_t    traffic;
+  bit          done;
+  int unsigned count;
   watchdog(800000);
-  random_limits(0, 64);
+  count = CFG.instruments < 64 ? CFG.instruments : 64;
+  random_limits(0, count);
   random_globals();
-  note("limits written on instruments 0 to 63");
+  note($sformatf("limits written on instruments 0 to %0d", count - 1));
   random_backpressure(700);
   u_order_entry.overfill_permille = 30;
   u_order_entry.idle_ack_permille = 30;
@@ -251,7 +253,7 @@ task automatic test_risk_random_mixed();
   u_order_entry.check_single_flight = 1'b0;
   traffic = '{
       first: 0,
-      count: 64,
+      count: count,
       requests: 4000,
       idle_max: 3,
       violate_permille: 100,
@@ -264,12 +266,12 @@ task automatic test_risk_random_mixed();
       random_requests(traffic);
       done = 1'b1;
     end
-    random_commands(0, 64, 1000, done);
+    random_commands(0, count, 1000, done);
   join
   set_kill(1'b0);
   settle();
   note("stream done");
-  query_sample(0, 64, 8);
+  query_sample(0, count, 8);
 endtask
 
 `RISK_TEST("risk_random_uniform", test_risk_random_uniform)
