@@ -778,9 +778,14 @@ module tmq_risk_tb;
 
   // Query an instrument and compare every result word with the model
   task automatic query(input int unsigned instrument, input string what);
+    write_ok(ADDR_QUERY, 32'(instrument));
+    check_query(instrument, what);
+  endtask
+
+  // Wait for a query written already and compare its results
+  task automatic check_query(input int unsigned instrument, input string what);
     logic [31:0] status;
     int unsigned waited = 0;
-    write_ok(ADDR_QUERY, 32'(instrument));
     do begin
       read_reg(ADDR_STATUS, status);
       waited++;

@@ -552,6 +552,91 @@ task automatic test_risk_cmd_tokens();
   settle();
 endtask
 
+// Command write that also returns the cycles from its handshake to its response
+task automatic timed_write(input logic [11:0] address, input logic [31:0] data,
+                           output longint delay);
+  int         ticket;
+  logic [1:0] resp;
+  ticket = u_axi.write_start(address, data);
+  u_axi.write_wait(ticket, resp);
+  if (resp != RESP_OKAY) fail($sformatf("write of 0x%03h answered %0d", address, resp));
+  delay = u_axi.response_cycle_of[ticket] - u_axi.write_cycle_of[ticket];
+endtask
+
+// Commands written back to back while reports on their own instrument queue in intake, so that
+// a command finds the command entry still holding the one before it
+task automatic test_risk_cmd_entry_busy();
+  longint      idle_delay;
+  longint      delay;
+  longint      longest;
+  longint      position;
+  int unsigned waited;
+  int unsigned written;
+  watchdog(600000);
+  open_gate(0, 40);
+  set_position(0, 0);
+  settle();
+
+  // Measure a command on the idle gate
+  write_ok(ADDR_POSITION_LO, 32'd5);
+  write_ok(ADDR_POSITION_HI, 32'd0);
+  timed_write(ADDR_POSITION_LOAD, 32'd0, idle_delay);
+  settle();
+  note($sformatf("command answered %0d cycles after its handshake on the idle gate", idle_delay));
+
+  // Flood intake: idle acks and fills on instrument 0 meet the interlock, news on 2 to 39 meet
+  // the bucket
+  for (int unsigned n = 0; n < 1500; n++) begin
+    push_ack(make_ack(0, SIDE_ASK, ACK_ACCEPTED));
+    push_fill(make_fill(0, SIDE_ASK, executed(SIDE_ASK, 1 + n % 7)));
+  end
+  for (int unsigned n = 0; n < 600; n++) begin
+    push_request(new_request(2 + n % 38, side_e'((n / 38) % 2), 100_000, 1 + n % 5));
+  end
+  step(40);
+
+  // Position load then query, and refill, burst and tokens, each written on the response before
+  waited  = 0;
+  written = 0;
+  longest = 0;
+  for (int round = 0; round < 8; round++) begin
+    position = 1000 * longint'(round) - 3000;
+    write_ok(ADDR_POSITION_LO, position[31:0]);
+    write_ok(ADDR_POSITION_HI, {16'd0, position[47:32]});
+    timed_write(ADDR_POSITION_LOAD, 32'd0, delay);
+    if (delay > idle_delay) waited++;
+    if (delay > longest) longest = delay;
+    timed_write(ADDR_QUERY, 32'd0, delay);
+    if (delay > idle_delay) waited++;
+    if (delay > longest) longest = delay;
+    written += 2;
+    check_query(0, $sformatf("round %0d", round));
+
+    timed_write(ADDR_REFILL, round % 2 == 0 ? 32'h4000 : 32'h10000, delay);
+    if (delay > idle_delay) waited++;
+    if (delay > longest) longest = delay;
+    timed_write(ADDR_BURST, round % 2 == 0 ? 32'd4 : 32'd64, delay);
+    if (delay > idle_delay) waited++;
+    if (delay > longest) longest = delay;
+    timed_write(ADDR_TOKENS, 32'(round) << 16, delay);
+    if (delay > idle_delay) waited++;
+    if (delay > longest) longest = delay;
+    written += 3;
+  end
+  note($sformatf(
+       "%0d of %0d commands waited for the command entry, longest answer %0d cycles",
+       waited,
+       written,
+       longest
+       ));
+  if (waited == 0) fail("no command waited for the command entry");
+
+  // Let the flood drain, then look at the instrument once more
+  settle();
+  query(0, "after the flood");
+  check_tokens("after the flood");
+endtask
+
 `RISK_TEST("risk_cmd_limit_meets_request", test_risk_cmd_limit_meets_request)
 `RISK_TEST("risk_cmd_position_with_orders", test_risk_cmd_position_with_orders)
 `RISK_TEST("risk_cmd_instrument_reset", test_risk_cmd_instrument_reset)
@@ -561,3 +646,4 @@ endtask
 `RISK_TEST("risk_cmd_registers", test_risk_cmd_registers)
 `RISK_TEST("risk_cmd_open_notional_latch", test_risk_cmd_open_notional_latch)
 `RISK_TEST("risk_cmd_tokens", test_risk_cmd_tokens)
+`RISK_TEST("risk_cmd_entry_busy", test_risk_cmd_entry_busy)
