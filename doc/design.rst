@@ -2246,9 +2246,12 @@ FIFO fill. A checker bound to the ports (``dv/risk/tb/tmq_risk_props.sv``) state
 properties that the proofs also state: no bid new or replace leaves the request port when the
 position plus the open buy quantity after it exceeds the long limit, and likewise for asks and
 the short limit; every request gets exactly one answer; at most one request per side is in
-flight through the gate; and no output FIFO overflows. SymbiYosys checks the same four on the
-whole gate at a reduced size, 2 instruments and FIFO depths of 2, through the configuration
-struct.
+flight through the gate; and no output FIFO overflows. Four SymbiYosys harnesses in
+``formal/risk`` check the same four on the whole gate at 2 instruments and depths of 2, set
+through the configuration struct. Each drives the commands and the kill register itself and
+leaves the open notional free, which can only refuse requests, and all but the exposure
+harness leave the stateless check results free as well. The checks are bounded: each ``prove``
+task is a bounded model check of 20 cycles from reset, with a ``cover`` task of the same depth.
 
 The coverage run (``make coverage``) requires every bin of the gate's cover module
 (``dv/risk/tb/tmq_risk_cover.sv``), one covergroup for each case of the test plan:
