@@ -180,17 +180,19 @@ test-risk:
 	  TMQ_SIM_SMALL_ARGS="$(RISK_SIM_SMALL_ARGS)" TMQ_TEST_DIR=$(BUILD)/test/risk \
 	  $(PYTHON) dv/run_tests.py --list dv/risk/tests.list 2>&1 | tee $(BUILD)/test/risk.log
 
-# Sum the unit benches and the three top-level lists into one closing line
+# Run the unit benches and the three top-level lists side by side, then sum them into one
+# closing line. A part that leaves no count counts one failure.
+TEST_PARTS := unit test-engine test-book test-risk
+
 test:
-	@rm -f $(BUILD)/test/summary.txt
-	@$(MAKE) --no-print-directory unit || true
-	@$(MAKE) --no-print-directory test-engine || true
-	@$(MAKE) --no-print-directory test-book || true
-	@$(MAKE) --no-print-directory test-risk || true
-	@read unit_pass unit_fail < $(BUILD)/test/unit.count; \
+	@rm -f $(BUILD)/test/summary.txt $(BUILD)/test/unit.count $(BUILD)/test/top.log $(BUILD)/test/book.log \
+	  $(BUILD)/test/risk.log
+	@$(MAKE) --no-print-directory -k -j $(words $(TEST_PARTS)) --output-sync=line $(TEST_PARTS) || true
+	@if [ -f $(BUILD)/test/unit.count ]; then read unit_pass unit_fail < $(BUILD)/test/unit.count; \
+	  else echo "test: unit benches gave no result"; unit_pass=0; unit_fail=1; fi; \
 	  passed=$$unit_pass; failed=$$unit_fail; \
 	  for log in top book risk; do \
-	    summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/test/$$log.log | tail -n 1 || true); \
+	    summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/test/$$log.log 2>/dev/null | tail -n 1 || true); \
 	    if [ -z "$$summary" ]; then echo "test: $$log list gave no result"; summary="0 passed, 1 failed"; fi; \
 	    read list_pass _ list_fail _ <<< "$${summary//,/}"; \
 	    passed=$$((passed + list_pass)); failed=$$((failed + list_fail)); \
@@ -312,23 +314,23 @@ gl-risk:
 	  { echo "gl: $(RISK_GL_TEST) did not pass"; exit 1; }
 	@echo "gl: $(RISK_GL_TEST) passed with every control output known out of reset"
 
-# Judge each block on its own, and run every block's even when another's falls short
+# Judge each block on its own, side by side, and run every block's even when another's falls
+# short
 coverage:
-	@status=0; \
-	  $(MAKE) --no-print-directory coverage-engine || status=1; \
-	  $(MAKE) --no-print-directory coverage-book || status=1; \
-	  $(MAKE) --no-print-directory coverage-risk || status=1; \
-	  exit $$status
+	@$(MAKE) --no-print-directory -k -j 3 --output-sync=line coverage-engine coverage-book coverage-risk
 
-# Build the C++ unoptimized, because the tests inline into one coroutine that gcc takes over
-# half an hour to optimize
+# Jobs of each coverage build's C++ compile, 0 for one per core
+COVERAGE_BUILD_JOBS ?= 0
+
+# Build the engine's C++ at the simulator's default optimization, because its long tests run four
+# to five times faster than at -O0
 coverage-engine:
 	@mkdir -p $(BUILD)/coverage
 	@echo "coverage: build $(TB_TOP) with line and branch coverage"
 	$(VERILATOR) --binary --timing --assert --coverage-line --coverage-user --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	  -Wno-fatal lint/verilator.vlt --top-module $(TB_TOP) \
 	  -f $(RTL_F) -f $(MACROS_F) -f $(TB_F) \
-	  --Mdir $(BUILD)/coverage/obj -o V$(TB_TOP) -j 0
+	  --Mdir $(BUILD)/coverage/obj -o V$(TB_TOP) -j $(COVERAGE_BUILD_JOBS)
 	rm -f $(BUILD)/coverage/*.dat
 	@status=0; \
 	  TMQ_SIM="$(BUILD)/coverage/obj/V$(TB_TOP)" TMQ_SIM_RANDOM_ARGS= TMQ_TEST_DIR=$(BUILD)/coverage/logs \
@@ -341,7 +343,6 @@ coverage-engine:
 
 # The builder's cover points sit in a module bound into its top, built only here
 BOOK_COVER := dv/book/tb/tmq_book_cover.sv
-COVERAGE_BUILD_JOBS ?= 0
 
 # Compile the builder's coverage C++ without optimization. The build then takes about a minute
 # instead of about ten, and the short builder tests do not need the speed.
