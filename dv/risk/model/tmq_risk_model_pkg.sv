@@ -16,6 +16,7 @@ package tmq_risk_model_pkg;
   localparam longint POSITION_MAX = 64'sd140737488355327;
   localparam longint POSITION_MIN = -64'sd140737488355328;
   localparam logic [63:0] TOKEN_ONE = 64'h10000;
+  localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
 
   // Output streams
   typedef enum int {
@@ -237,8 +238,8 @@ package tmq_risk_model_pkg;
     int unsigned                        self_errors;
     string                              error_log              [$       ];
 
-    function new(cfg_t cfg);
-      this.cfg = cfg;
+    function new(cfg_t configuration);
+      cfg = configuration;
       rows = new[cfg.instruments];
       limits = new[cfg.instruments];
       keep_decisions = 1'b0;
@@ -474,10 +475,10 @@ package tmq_risk_model_pkg;
       int unsigned word;
       side_model_t side;
       if (address >= ADDR_COUNTERS && address < ADDR_COUNTERS + 12'(4 * COUNTERS)) begin
-        return counters[(address-ADDR_COUNTERS)>>2];
+        return counters[COUNTER_INDEX_W'((address-ADDR_COUNTERS)>>2)];
       end
       if (address >= ADDR_QUERY_SIDE && address < ADDR_QUERY_SIDE + 12'(8 * QUERY_SIDE_WORDS)) begin
-        word = (address - ADDR_QUERY_SIDE) >> 2;
+        word = 32'(address - ADDR_QUERY_SIDE) >> 2;
         side = query_row.sides[word/QUERY_SIDE_WORDS];
         case (word % QUERY_SIDE_WORDS)
           QUERY_FLAGS: return {26'd0, side.flight, 3'd0, side.live};

@@ -138,26 +138,27 @@ module tmq_risk_order_entry
   endfunction
 
   // Answer one forwarded request with fills and an ack in exchange order
-  function automatic void answer_request(req_t request, longint now);
+  function automatic void answer_request(req_kind_e kind, logic [INSTR_W-1:0] instrument,
+                                         side_e side, logic [QTY_W-1:0] request_quantity,
+                                         longint now);
     int              slot;
     report_t         report;
     longint          due;
     ack_status_e     status;
     longint          left;
     longint unsigned quantity;
-    slot = slot_of(request.instrument, request.side);
+    slot = slot_of(instrument, side);
     due = now + longint'($urandom_range(delay_min, delay_max));
     status = draw_status();
-    if (request.kind == REQ_CANCEL) status = exchange_live[slot] ? status : ACK_REJECT_UNKNOWN;
-    if (request.kind == REQ_REPLACE && !exchange_live[slot] && status == ACK_ACCEPTED) begin
+    if (kind == REQ_CANCEL) status = exchange_live[slot] ? status : ACK_REJECT_UNKNOWN;
+    if (kind == REQ_REPLACE && !exchange_live[slot] && status == ACK_ACCEPTED) begin
       status = ACK_REJECT_UNKNOWN;
     end
-    if (request.kind == REQ_CANCEL && status == ACK_REJECT_OTHER) status = ACK_ACCEPTED;
+    if (kind == REQ_CANCEL && status == ACK_REJECT_OTHER) status = ACK_ACCEPTED;
 
     // The exchange may fill a new at once and report the fill ahead of the ack
-    left = longint'(request.quantity);
-    if (request.kind == REQ_NEW && status == ACK_ACCEPTED && fill_before_permille != 0 &&
-        $urandom_range(
+    left = longint'(request_quantity);
+    if (kind == REQ_NEW && status == ACK_ACCEPTED && fill_before_permille != 0 && $urandom_range(
             0, 999
         ) < fill_before_permille) begin
       quantity = draw_fill(left);
@@ -172,14 +173,14 @@ module tmq_risk_order_entry
 
     // Exchange view after the ack
     if (status == ACK_ACCEPTED) begin
-      if (request.kind == REQ_CANCEL) begin
+      if (kind == REQ_CANCEL) begin
         exchange_live[slot] = 1'b0;
         exchange_left[slot] = 0;
       end else begin
         exchange_live[slot] = 1'b1;
         exchange_left[slot] = left > 0 ? left : 0;
       end
-    end else if (status == ACK_REJECT_UNKNOWN && request.kind != REQ_NEW) begin
+    end else if (status == ACK_REJECT_UNKNOWN && kind != REQ_NEW) begin
       exchange_live[slot] = 1'b0;
       exchange_left[slot] = 0;
     end
@@ -212,10 +213,10 @@ module tmq_risk_order_entry
 
   // Take forwarded requests
   always @(posedge clk) begin
-    int slot;
+    logic [SLOT_W-1:0] slot;
     if (rst_ni && req_valid_i && req_ready_o) begin
       requests_taken++;
-      slot = slot_of(req_i.instrument, req_i.side);
+      slot = SLOT_W'(slot_of(req_i.instrument, req_i.side));
       if (check_single_flight && awaiting_ack[slot]) begin
         errors++;
         $display("[%0d] ERROR order entry got a second request on a side in flight: %s", cycle_i,
@@ -223,7 +224,7 @@ module tmq_risk_order_entry
       end
       awaiting_ack[slot] = 1'b1;
       if (auto_answer) begin
-        answer_request(req_i, cycle_i);
+        answer_request(req_i.kind, req_i.instrument, req_i.side, req_i.quantity, cycle_i);
       end else begin
         forwarded.push_back(req_i);
         forwarded_cycles.push_back(cycle_i);

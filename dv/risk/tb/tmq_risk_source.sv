@@ -66,6 +66,10 @@ module tmq_risk_source
     end
   end
 
+  // Answer fields the source ignores
+  logic unused_answer;
+  assign unused_answer = ^{answer_i.reserved, answer_i.instrument, answer_i.side};
+
   // Follow the answers: a reject or order entry's ack ends what was outstanding on the side
   always @(posedge clk) begin
     if (rst_ni && answer_valid_i && answer_ready_i) begin

@@ -16,8 +16,8 @@ task automatic test_risk_smoke();
 
   // News on both sides
   for (int n = 1; n <= 4; n++) begin
-    push_request(new_request(n, SIDE_BID, 1000 - n, 10 * n));
-    push_request(new_request(n, SIDE_ASK, 1010 + n, 20 * n));
+    push_request(new_request(n, SIDE_BID, 64'(1000 - n), 64'(10 * n)));
+    push_request(new_request(n, SIDE_ASK, 64'(1010 + n), 64'(20 * n)));
   end
   settle();
   if (model.counters[COUNT_PASSED_NEW] != 8) begin
@@ -27,8 +27,8 @@ task automatic test_risk_smoke();
 
   // Replaces of the live orders, then a new on a live side
   for (int n = 1; n <= 4; n++) begin
-    push_request(replace_request(n, SIDE_BID, 1001 - n, 15 * n));
-    push_request(replace_request(n, SIDE_ASK, 1009 + n, 25 * n));
+    push_request(replace_request(n, SIDE_BID, 64'(1001 - n), 64'(15 * n)));
+    push_request(replace_request(n, SIDE_ASK, 64'(1009 + n), 64'(25 * n)));
   end
   settle();
   send_request(new_request(1, SIDE_BID, 990, 5), handshake);
@@ -100,10 +100,11 @@ task automatic hand_step(
   settle();
   row = model.row(30);
   side = row.sides[SIDE_BID];
-  notional = wide_t'(live_price * live_quantity + flight_price * (open_quantity - live_quantity));
-  if (side.live != live || side.flight != flight || side.live_quantity != live_quantity ||
-      side.live_price != live_price || side.open_quantity != open_quantity ||
-      side.flight_price != flight_price || row.position != position ||
+  notional = wide_t'(live_price) * wide_t'(live_quantity) +
+      wide_t'(flight_price) * (wide_t'(open_quantity) - wide_t'(live_quantity));
+  if (side.live != live || side.flight != flight || 64'(side.live_quantity) != live_quantity ||
+      64'(side.live_price) != live_price || 64'(side.open_quantity) != open_quantity ||
+      64'(side.flight_price) != flight_price || 64'(row.position) != position ||
       side_notional(
           side
       ) != notional) begin

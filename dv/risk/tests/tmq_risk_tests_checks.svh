@@ -882,7 +882,7 @@ task automatic test_risk_check_malformed();
 `endif
     past = 0;
   end
-  expect_counter(reject_counter(REASON_MALFORMED), 6 + past, "malformed rejects");
+  expect_counter(reject_counter(REASON_MALFORMED), 64'(6 + past), "malformed rejects");
   query(base, "base instrument");
 endtask
 

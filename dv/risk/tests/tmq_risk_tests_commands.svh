@@ -588,10 +588,10 @@ task automatic test_risk_cmd_entry_busy();
   // the bucket
   for (int unsigned n = 0; n < 1500; n++) begin
     push_ack(make_ack(0, SIDE_ASK, ACK_ACCEPTED));
-    push_fill(make_fill(0, SIDE_ASK, executed(SIDE_ASK, 1 + n % 7)));
+    push_fill(make_fill(0, SIDE_ASK, executed(SIDE_ASK, 1 + 64'(n) % 7)));
   end
   for (int unsigned n = 0; n < 600; n++) begin
-    push_request(new_request(2 + n % 38, side_e'((n / 38) % 2), 100_000, 1 + n % 5));
+    push_request(new_request(2 + n % 38, side_e'((n / 38) % 2), 100_000, 1 + 64'(n) % 5));
   end
   step(40);
 

@@ -127,10 +127,11 @@ task automatic kill_full_fifo(input bit by_register);
   expect_side(first + 1, SIDE_BID, 1, FLIGHT_NONE, 5, 90, 5, 0, "converted replace released");
   expect_side(first + 3, SIDE_BID, 0, FLIGHT_NONE, 0, 0, 0, 0, "converted new released");
   expect_side(first, SIDE_BID, 0, FLIGHT_NEW, 0, 0, 10, 100, "offered new in flight");
-  expect_counter(COUNT_PASSED_NEW, depth - cancels, "news passed before the kill");
+  expect_counter(COUNT_PASSED_NEW, 64'(depth - cancels), "news passed before the kill");
   expect_counter(COUNT_PASSED_REPLACE, 1, "replace passed before the kill");
-  expect_counter(COUNT_PASSED_CANCEL, cancels, "cancels");
-  expect_counter(reject_counter(REASON_KILL), depth - cancels + 3, "conversions and four rejects");
+  expect_counter(COUNT_PASSED_CANCEL, 64'(cancels), "cancels");
+  expect_counter(reject_counter(REASON_KILL), 64'(depth - cancels) + 3,
+                 "conversions and four rejects");
   note($sformatf(
        "kill by %s: %0d news and %0d cancels left, the rest rejected",
        by_register ? "register" : "kill_i",

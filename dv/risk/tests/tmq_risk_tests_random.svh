@@ -77,8 +77,8 @@ function automatic req_t random_request(traffic_t traffic);
     case ($urandom_range(
         0, 3
     ))
-      0: quantity = $urandom_range(0, 1) ? 0 : longint'($urandom());
-      1: price = $urandom_range(0, 1) ? 0 : longint'($urandom());
+      0: quantity = $urandom_range(0, 1) != 0 ? 0 : longint'($urandom());
+      1: price = $urandom_range(0, 1) != 0 ? 0 : longint'($urandom());
       2: begin
         price = longint'($urandom_range(1, 32'hFFFF_FFFF));
         quantity = longint'($urandom_range(1, 32'hFFFF_FFFF));
@@ -175,7 +175,7 @@ task automatic test_risk_random_one_instrument();
   int unsigned instrument;
   watchdog(600000);
   instrument = $urandom_range(0, CFG.instruments - 1);
-  set_limit(instrument, $urandom_range(0, 1) ? open_limit() : tight_limit());
+  set_limit(instrument, $urandom_range(0, 1) != 0 ? open_limit() : tight_limit());
   random_globals();
   note($sformatf("all traffic on instrument %0d", instrument));
   random_backpressure(800);
@@ -206,7 +206,7 @@ task automatic random_commands(input int unsigned first, input int unsigned coun
     case ($urandom_range(
         0, 11
     ))
-      0: set_limit(instrument, $urandom_range(0, 1) ? open_limit() : tight_limit());
+      0: set_limit(instrument, $urandom_range(0, 1) != 0 ? open_limit() : tight_limit());
       1: begin
         limit_t limit;
         limit = tight_limit();

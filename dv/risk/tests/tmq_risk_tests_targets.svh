@@ -65,10 +65,10 @@ function automatic void flood(int unsigned first, int unsigned count, int unsign
       0: request = cancel_request(instrument, side);
       1:
       request = replace_request(instrument, side, side == SIDE_BID ? 99_000 : 101_000,
-                                $urandom_range(1, 100));
+                                64'($urandom_range(1, 100)));
       default:
       request = new_request(instrument, side, side == SIDE_BID ? 99_000 : 101_000,
-                            $urandom_range(1, 100));
+                            64'($urandom_range(1, 100)));
     endcase
     push_request(request);
   end
