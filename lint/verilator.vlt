@@ -31,6 +31,20 @@ lint_off -rule UNUSEDPARAM -file "*rtl/tmq_risk_pkg.sv" -match "*'LATENCY_LIMIT'
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tmq_book_config.sv" -match "*'s_axi_*prot'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tmq_book_config.sv" -match "*'s_axi_wstrb'*"
 
+// The small testbench build has 40 instruments, so the gate's state rows are addressed by
+// the low six bits of an instrument number
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tmq_risk_state.sv" -match "*'commit_instrument'?9:6?"
+
+// The gate's reference model class is kept in its package, as the builder's model is
+lint_off -rule DECLFILENAME -file "*dv/risk/model/tmq_risk_model_pkg.sv" -match "*CLASS name: 'tmq_risk_model'"
+
+// The gate's scoreboard steps the model and the ready monitor marks the sweep done in it, both
+// at the clock edge
+lint_off -rule MULTIDRIVENPROC -file "*dv/risk/tb/tmq_risk_tb.sv" -match "*'model'"
+
+// The builder's tests read the AXI master's last read cycle, and the gate's tests do not
+lint_off -rule UNUSEDSIGNAL -file "*dv/common/tmq_axi_lite_master.sv" -match "*'last_read_cycle'"
+
 // Testbench monitors keep their own bookkeeping with blocking assignments at the clock edge,
 // and no design logic reads those variables
 lint_off -rule BLKSEQ -file "*dv/*"
