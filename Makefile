@@ -18,6 +18,9 @@ TOKENS_SOURCES := rtl/tmq_pkg.sv rtl/tmq_ram_pkg.sv rtl/tmq_ram_1r1w.sv -f $(MAC
   rtl/tmq_decision_tokens.sv dv/unit/tmq_decision_tokens_tb.sv
 REPLAY_TB_TOP := tmq_decision_replay_tb
 REPLAY_SOURCES := rtl/tmq_pkg.sv rtl/tmq_decision_replay.sv dv/unit/tmq_decision_replay_tb.sv
+RISK_FIFO_TB_TOP := tmq_risk_output_fifo_tb
+RISK_FIFO_SOURCES := rtl/tmq_risk_pkg.sv rtl/tmq_ram_pkg.sv rtl/tmq_ram_1r1w.sv -f $(MACROS_F) \
+  rtl/tmq_risk_output_fifo.sv dv/unit/tmq_risk_output_fifo_tb.sv
 
 # Order-book builder
 BOOK_RTL_F := rtl/tmq_book.f
@@ -44,15 +47,16 @@ RISK_CHAIN_SOURCES = -f $(RTL_F) $(RISK_ONLY_SOURCES) -f $(MACROS_F) dv/model/tm
   dv/risk/tb/tmq_risk_props.sv dv/risk/chain/tmq_risk_chain_tb.sv
 
 # Unit testbenches, each top with its sources; the chain benches run the builder into the engine
-# and the engine through the gate
+# and the engine through the gate, and the FIFO bench runs the gate's output FIFO at RAM sizes
 UNIT_TOPS := $(RECIP_TB_TOP) $(TOKENS_TB_TOP) $(REPLAY_TB_TOP) $(LEVELS_TB_TOP) $(CHAIN_TB_TOP) \
-  $(RISK_CHAIN_TB_TOP)
+  $(RISK_CHAIN_TB_TOP) $(RISK_FIFO_TB_TOP)
 $(RECIP_TB_TOP)_SOURCES := $(RECIP_SOURCES)
 $(TOKENS_TB_TOP)_SOURCES := $(TOKENS_SOURCES)
 $(REPLAY_TB_TOP)_SOURCES := $(REPLAY_SOURCES)
 $(LEVELS_TB_TOP)_SOURCES := $(LEVELS_SOURCES)
 $(CHAIN_TB_TOP)_SOURCES = $(CHAIN_SOURCES)
 $(RISK_CHAIN_TB_TOP)_SOURCES = $(RISK_CHAIN_SOURCES)
+$(RISK_FIFO_TB_TOP)_SOURCES := $(RISK_FIFO_SOURCES)
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -137,7 +141,10 @@ lint-risk:
 	@echo "lint: $(RISK_TB_TOP) at the small configuration"
 	$(VERILATOR_LINT) -DTMQ_RISK_SMALL --top-module $(RISK_TB_TOP) -f $(RISK_RTL_F) -f $(MACROS_F) -f $(RISK_TB_F)
 	$(SLANG_LINT) -DTMQ_RISK_SMALL --top $(RISK_TB_TOP) -f $(RISK_RTL_F) -f $(MACROS_F) -f $(RISK_TB_F)
-	@echo "lint: 3 gate builds clean"
+	@echo "lint: $(RISK_FIFO_TB_TOP)"
+	$(VERILATOR_LINT) --top-module $(RISK_FIFO_TB_TOP) $(RISK_FIFO_SOURCES)
+	$(SLANG_LINT) --top $(RISK_FIFO_TB_TOP) $(RISK_FIFO_SOURCES)
+	@echo "lint: 4 gate builds clean"
 
 # Run one unit testbench and add its closing line to the running sums. A bench that exits with
 # an error or prints no closing line counts one failure more.

@@ -21,11 +21,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/tmq_reset_sync.sv"
 // Every build reads the package whole, and a build with one unit leaves most constants unread
 lint_off -rule UNUSEDPARAM -file "*rtl/tmq_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/tmq_book_pkg.sv"
-
-// The gate's package numbers every pipeline stage and gives the latency target. The RTL reads
-// only the stages that it times from, and only the testbench reads the target.
-lint_off -rule UNUSEDPARAM -file "*rtl/tmq_risk_pkg.sv" -match "*'STAGE_*'*"
-lint_off -rule UNUSEDPARAM -file "*rtl/tmq_risk_pkg.sv" -match "*'LATENCY_LIMIT'*"
+lint_off -rule UNUSEDPARAM -file "*rtl/tmq_risk_pkg.sv"
 
 // The builder's register slave ignores protection and strobes, since every write is a full word
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tmq_book_config.sv" -match "*'s_axi_*prot'*"
