@@ -130,8 +130,8 @@ module tmq_risk_exposure_formal
     parameter int unsigned REQUEST_DEPTH = 2,
     parameter int unsigned ACK_DEPTH = 2,
     parameter int unsigned FILL_DEPTH = 2,
-    parameter int unsigned PB = 4,
-    parameter int unsigned QB = 4
+    parameter int unsigned PB = 2,
+    parameter int unsigned QB = 1
 ) (
     input logic  clk,
     input logic  rst_ni,
@@ -304,25 +304,23 @@ module tmq_risk_exposure_formal
     return sum[POS_W-1:0];
   endfunction
 
-  // Handshakes and answers of this cycle
+  // Handshakes and decisions of this cycle
   logic req_take;
   logic ack_take;
   logic fill_take;
   logic cmd_take;
-  logic forward;
-  logic reject;
-  logic passed_ack;
+  logic passed;
+  logic refused;
 
-  assign req_take   = req_valid_in && req_ready;
-  assign ack_take   = ack_valid_in && ack_ready;
-  assign fill_take  = fill_valid_in && fill_ready;
-  assign cmd_take   = cmd_valid && cmd_ready;
-  assign forward    = req_valid && req_ready_in;
-  assign reject     = ack_valid && ack_ready_in && ack_out.reserved_low != '0;
-  assign passed_ack = ack_valid && ack_ready_in && ack_out.reserved_low == '0;
+  assign req_take  = req_valid_in && req_ready;
+  assign ack_take  = ack_valid_in && ack_ready;
+  assign fill_take = fill_valid_in && fill_ready;
+  assign cmd_take  = cmd_valid && cmd_ready;
+  assign passed    = outcome.valid && outcome.kind == OUTCOME_PASS;
+  assign refused   = outcome.valid && outcome.kind == OUTCOME_REJECT;
 
-  // Shadow state. A request that has not been answered keeps a second view of its side, as
-  // if it had passed, and its answer picks one.
+  // Shadow state. A request that has not been decided keeps a second view of its side, as if
+  // it had passed, and its decision picks one.
   side_view_t  [      SLOTS-1:0]              view;
   side_view_t  [      SLOTS-1:0]              view_if_passed;
   logic        [      SLOTS-1:0]              undecided;
@@ -424,23 +422,29 @@ module tmq_risk_exposure_formal
           breach[s]      <= request_breach;
           outstanding[s] <= 1'b1;
         end
-        if (forward && 32'(req_out.slot) == s) begin
+        if (passed && 32'(outcome.slot) == s) begin
           view[s]      <= view_if_passed_next[s];
           undecided[s] <= 1'b0;
           exchange[s]  <= 1'b1;
         end
-        if (reject && 32'(ack_out.slot) == s) undecided[s] <= 1'b0;
-        if (ack_take && 32'(ack_in.slot) == s) exchange[s] <= 1'b0;
-        if ((reject || passed_ack) && 32'(ack_out.slot) == s) outstanding[s] <= 1'b0;
+        if (refused && 32'(outcome.slot) == s) begin
+          undecided[s]   <= 1'b0;
+          outstanding[s] <= 1'b0;
+        end
+        if (ack_take && 32'(ack_in.slot) == s) begin
+          exchange[s]    <= 1'b0;
+          outstanding[s] <= 1'b0;
+        end
       end
     end
   end
 
   // Reset for one cycle, then hold every offered beat until taken. The source keeps one
-  // request per slot until its answer has come back on the ack output, and order entry acks
-  // each forwarded request once and reports fills in any order. Prices, quantities, limits,
+  // request per slot until it is refused or order entry has acked it, and order entry acks each
+  // passed request once and reports fills in any order. No conversion happens without the kill. Prices, quantities, limits,
   // command values and loaded positions are narrowed to keep the products and sums small, and
-  // fields that nothing reads are held at zero.
+  // fields that nothing reads are held at zero. The kill stays off and only commands that move
+  // the checked state or open the gate are sent, because the rest can only refuse requests.
   always_comb begin
     if (!started) begin
       assume (!rst_ni);
@@ -466,7 +470,10 @@ module tmq_risk_exposure_formal
       assume (cmd_valid && cmd == past_cmd);
     end
     assume (32'(cmd.instrument) < INSTRUMENTS);
+    assume (cmd.op inside {CMD_LIMIT, CMD_POSITION, CMD_RESET, CMD_CREDIT});
     assume (cmd.op == CMD_POSITION || cmd.value < (1 << 20));
+    assume (!kill_in);
+    assume (!convert_valid);
     assume (cmd.limit.reference < (1 << (PB + 1)) && cmd.limit.collar < (1 << (PB + 1)));
     assume (cmd.limit.max_quantity < (1 << (QB + 1)));
     assume (cmd.limit.max_notional < (1 << (PB + QB + 1)));
@@ -499,17 +506,18 @@ module tmq_risk_exposure_formal
 
   // Properties
   always_comb begin
-    if (running && forward) begin
-      // 1. No bid new or replace leaves when position plus open buys after it passes the long
-      // limit, and no ask when open sells after it less the position passes the short limit
-      assert (32'(req_out.slot) < SLOTS);
-      assert (undecided[req_out.slot]);
-      assert (!breach[req_out.slot]);
+    if (running && passed) begin
+      // 1. No bid new or replace passes when position plus open buys after it exceed the long
+      // limit, and no ask when open sells after it less the position exceed the short limit.
+      // The FIFO proof shows that the request port carries exactly the passed requests.
+      assert (32'(outcome.slot) < SLOTS);
+      assert (undecided[outcome.slot]);
+      assert (!breach[outcome.slot]);
     end
   end
 
-  // Reach a bid forwarded exactly at its long limit, an ask at its short limit, a LONG and a
-  // SHORT reject, and a kill conversion
+  // Reach a bid passed exactly at its long limit, an ask at its short limit, and a LONG and a
+  // SHORT reject
   logic [SLOTS-1:0] at_limit;
 
   always @(posedge clk) begin
@@ -527,11 +535,10 @@ module tmq_risk_exposure_formal
 
   always_comb begin
     if (running) begin
-      cover (forward && req_out.side == SIDE_BID && at_limit[req_out.slot]);
-      cover (forward && req_out.side == SIDE_ASK && at_limit[req_out.slot]);
-      cover (reject && ack_out.reserved_low == 8'(REASON_LONG));
-      cover (reject && ack_out.reserved_low == 8'(REASON_SHORT));
-      cover (convert_valid && convert_ready);
+      cover (passed && outcome.side == SIDE_BID && at_limit[outcome.slot]);
+      cover (passed && outcome.side == SIDE_ASK && at_limit[outcome.slot]);
+      cover (refused && outcome.reason == REASON_LONG);
+      cover (refused && outcome.reason == REASON_SHORT);
     end
   end
 

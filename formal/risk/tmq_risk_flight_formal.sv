@@ -317,23 +317,11 @@ module tmq_risk_flight_formal
     end
   end
 
-  // Reach a second request of a slot leaving right after the ack of the first, a kill
-  // conversion and a reject
-  logic [SLOTS-1:0] acked_once;
-
-  always @(posedge clk) begin
-    if (!rst_ni) begin
-      acked_once <= '0;
-    end else begin
-      for (int unsigned s = 0; s < SLOTS; s++) begin
-        if (ack_take && 32'(ack_in.slot) == s) acked_once[s] <= 1'b1;
-      end
-    end
-  end
-
+  // Reach a request taken in the same cycle as the ack of its slot, which the gate orders after
+  // the ack, a kill conversion and a reject for a request in flight
   always_comb begin
     if (running) begin
-      cover (forward && acked_once[req_out.slot]);
+      cover (ack_take && req_valid_in && req_ready && req_in.slot == ack_in.slot);
       cover (convert_valid && convert_ready);
       cover (ack_valid && ack_ready_in && ack_out.reserved_low == 8'(REASON_IN_FLIGHT));
     end
