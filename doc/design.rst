@@ -2246,12 +2246,54 @@ FIFO fill. A checker bound to the ports (``dv/risk/tb/tmq_risk_props.sv``) state
 properties that the proofs also state: no bid new or replace leaves the request port when the
 position plus the open buy quantity after it exceeds the long limit, and likewise for asks and
 the short limit; every request gets exactly one answer; at most one request per side is in
-flight through the gate; and no output FIFO overflows. Four SymbiYosys harnesses in
-``formal/risk`` check the same four on the whole gate at 2 instruments and depths of 2, set
-through the configuration struct. Each drives the commands and the kill register itself and
-leaves the open notional free, which can only refuse requests, and all but the exposure
-harness leave the stateless check results free as well. The checks are bounded: each ``prove``
-task is a bounded model check of 20 cycles from reset, with a ``cover`` task of the same depth.
+flight through the gate; and no output FIFO overflows.
+
+Four SymbiYosys harnesses in ``formal/risk`` check the same four properties on the gate at 2
+instruments and FIFO depths of 2, set through the configuration struct. Every check is a bounded
+model check from reset, because no induction closed in the few minutes that CI can give a proof.
+To keep them in that time, the harnesses cut the configuration unit away and drive commands
+straight into the intake, narrow the inputs (well-formed slots, kind 0 as the only malformed
+request), and leave free the values that can only refuse a request: the open notional, the rate
+bucket and, in all but the exposure harness, the stateless check results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 10 20
+
+   * - Harness
+     - Property
+     - Depth
+     - Further cuts
+   * - exposure
+     - No bid new or replace passes when the position plus the open buys and its quantity pass
+       the long limit, and no ask when the open sells and its quantity less the position pass
+       the short limit. Checked at the decision; the FIFO harness's content check carries it to
+       the port.
+     - 17
+     - Multipliers and output unit cut, kill held off, quantities 0 or 1, prices below 4,
+       limits below 8, fills of one lot
+   * - answer
+     - Every forward or reject answers a request waiting on its slot, bit for bit, never both;
+       every ack of order entry passes once and unchanged; requests are issued once and in
+       order
+     - 20
+     -
+   * - flight
+     - No second request of a slot leaves before order entry's ack of the first, whatever the
+       source sends
+     - 24
+     - No instrument reset command, which clears a side in flight by design
+   * - fifo
+     - Each output FIFO stays within its depth, never underflows, and every beat is the next
+       entry written
+     - 21 (cover 20)
+     -
+
+Each harness also has a ``cover`` task that shows its cases can happen within its depth; the
+answer harness reaches a forwarded request, a reject and a kill conversion. The depths are
+shallow: row 89 of the mutant table (an ack credit returned twice) passes the fifo check at
+depth 21 and fails it at 23, so the simulation tests and the checker bound to the ports carry
+the rest.
 
 The coverage run (``make coverage``) requires every bin of the gate's cover module
 (``dv/risk/tb/tmq_risk_cover.sv``), one covergroup for each case of the test plan:
@@ -2310,3 +2352,33 @@ The coverage run (``make coverage``) requires every bin of the gate's cover modu
 Thirty mutants of the gate are drawn over its five units (intake, limits, state, output and
 configuration) and kept in the project's mutation table, each row run against the test that it
 names.
+
+Gate synthesis
+~~~~~~~~~~~~~~
+
+``make synth-risk`` synthesizes the full-size gate at the slow corner against the 1,739 ps clock,
+with the same script, libraries and constraints as the engine and the builder. The figures below
+are those of its last run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells
+     - 65,351, of which 13,417 registers
+   * - Area
+     - 29,394 um2 with the 72 RAM macros (``fakeregfile_128x64``, 32 for the limit rows and 40
+       for the state rows), which take 19,814 um2 of it
+   * - Worst slack before repair
+     - +220.2 ps, on the write address register of the state RAM into its 40 macros
+   * - Layout estimate
+     - 919 ps, on the partial products of the release multipliers
+
+The worst path into each unit before repair is +226.3 ps for the limits (the limit RAM's write
+address into its 32 macros), +612.2 ps for the intake (``req_ready_i`` through the credit return
+into the request ready), +733.1 ps for the output and +829.2 ps for the configuration. The
+state unit's forwarding compare used to share the write address register with the macros and
+missed the clock by 375 ps before repair, so it now compares against a copy of the committed
+instrument that only commits load.
