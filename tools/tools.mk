@@ -2,7 +2,13 @@
 
 # Simulator
 SIM := poppy sim
-SIM_RUN = $(SIM) --cache $(BUILD)/sim-cache --timescale 1ns/1ps
+
+# One simulation thread and one build thread a run, because the test lists already run one
+# simulator a core. With its default of a thread a core, an engine test took five times the
+# CPU time and no less wall time.
+SIM_THREADS ?= 1
+SIM_RUN = $(SIM) --cache $(BUILD)/sim-cache --timescale 1ns/1ps --threads $(SIM_THREADS) \
+  --build-threads $(SIM_THREADS)
 
 # Top-level testbench runs, words {test} and {seed} filled per run
 export TMQ_SIM = $(SIM_RUN) --top $(TB_TOP) -f $(RTL_F) -f $(MACROS_F) -f $(TB_F)
