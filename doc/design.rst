@@ -2351,7 +2351,11 @@ The coverage run (``make coverage``) requires every bin of the gate's cover modu
 
 Thirty mutants of the gate are drawn over its five units (intake, limits, state, output and
 configuration) and kept in the project's mutation table, each row run against the test that it
-names.
+names. Two rows sit in the storage that an output FIFO uses above 4,096 bits, which no build of
+the top-level testbench reaches, so a unit testbench of the FIFO (``tmq_risk_output_fifo_tb``)
+runs it at both kinds of storage and catches them. Of the thirty, 26 are caught, 3 are proved
+equivalent (rows 72, 76 and 86, with the proofs named in their notes), and row 93 survives
+without a proof.
 
 Gate synthesis
 ~~~~~~~~~~~~~~

@@ -254,23 +254,22 @@ The figures below are those of the builder's first release, 1.0. Each names the 
 
 ### Pre-trade risk gate
 
-No figure of the gate has been measured yet. Each row names the make target that will measure
-it.
+The figures below are measured on the present RTL. Each names the make target that measured it.
 
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
-| Latency from the input handshake to the first beat of the forwarded request, reject, ack or fill, port ready and no other traffic | 10 cycles | not yet measured | `make test-risk` |
-| Sustained rate, uniform over 1,024 instruments | one event a cycle | not yet measured | `make test-risk` |
-| Sustained rate, all traffic on one instrument | one event every two cycles | not yet measured | `make test-risk` |
-| Kill | no new or replace beat offered from 4 cycles after the kill write or the rise of `kill_i`, and at most the one already offered leaves | not yet measured | `make test-risk` |
-| Passes, rejects, reasons and state against the reference model | exact for every event sequence | not yet measured | `make test-risk` |
-| Clock at the slow corner | 575 MHz (1,739 ps) | not yet measured | `make synth-risk` |
-| Cells and area | | not yet measured | `make synth-risk` |
-| Layout per unit, both corners | routed, no DRC violation, no negative slack, equivalent | not yet measured | `make pnr` |
-| Line and branch coverage of the RTL | 90%, and the test plan's cover points | not yet measured | `make coverage` |
-| Mutants caught | 30 of 30, at most two waived | not yet measured | `make mutants` |
-| Formal proofs | long and short limits per side, one answer per request, one request in flight per side, no FIFO overflow | not yet measured | `make formal` |
-| Synthesized netlist started from unknown values | one top-level test passes, control outputs known out of reset | not yet measured | `make gl` |
+| Latency from the input handshake to the first beat of the forwarded request, reject, ack or fill, port ready and no other traffic | 10 cycles | 8 cycles for each of the four (`risk_latency`) | `make test` |
+| Sustained rate, uniform over 1,024 instruments | one event a cycle | 3,988 events in 4,000 cycles, 0.997 a cycle (`risk_rate_uniform`); the lost cycles are interlock holds of back-to-back events of one instrument (known issues) | `make test` |
+| Sustained rate, all traffic on one instrument | one event every two cycles | 2,003 events in 4,000 cycles, 0.501 a cycle (`risk_rate_one_instrument`) | `make test` |
+| Kill | no new or replace beat offered from 4 cycles after the kill write or the rise of `kill_i`, and at most the one already offered leaves | none offered from 4 cycles after, for the register and for `kill_i`, with the request port stalled and its FIFO full; the one beat already offered left (`risk_kill_target`, `risk_kill_timing_register`, `risk_kill_timing_input`) | `make test` |
+| Passes, rejects, reasons and state against the reference model | exact for every event sequence | every beat bit for bit and every read-back and counter in 67 top-level runs at the default and a small configuration, and in the run of the engine through the gate (`tmq_risk_chain_tb`) | `make test` |
+| Clock at the slow corner | 575 MHz (1,739 ps) | worst path before repair +220.2 ps of slack, 919 ps by the layout estimate | `make synth-risk` |
+| Cells and area | | 65,351 cells (13,417 registers), 29,394 um2 with 72 RAM macros | `make synth-risk` |
+| Layout per unit, both corners | routed, no DRC violation, no negative slack, equivalent | not run yet | `make pnr` |
+| Line and branch coverage of the RTL | 90%, and the test plan's cover points | lines 863 of 863 (100%), branches 264 of 265 (99.6%), with no exclusion; the 55 bins of the test plan's cover points each hit | `make coverage` |
+| Mutants caught | 30 of 30, at most two waived | 30 rows over the five units, 15 control and 15 data: 26 killed, 3 proved equivalent, none waived, and row 93 surviving without a proof (known issues) | `make mutants` |
+| Formal proofs | long and short limits per side, one answer per request, one request in flight per side, no FIFO overflow | all four hold at 2 instruments and FIFO depths of 2 as bounded checks from reset, of depth 17 (limits), 20 (answers), 24 (in flight) and 21 (FIFOs), with the cuts listed under "Gate verification plan" in the design description | `make formal` |
+| Synthesized netlist started from unknown values | one top-level test passes, control outputs known out of reset | `risk_smoke` passes, every valid and ready output known at each of the 2,887 edges out of reset | `make gl` |
 
 ## Known issues
 
@@ -288,3 +287,12 @@ it.
 | A bounded check of depth 14 did not find the fault of a scanner step that ignores whether its side is in flight. | The side state filters the scanner's candidates, so the fault shows only in the full proof, which does not close with it. |
 | The builder's level book is laid out at 64 instruments with about 52,000 cells, past the 40,000 cells of one layout run. | Its 16 levels a side set the logic that must meet the clock, so only the RAM was reduced. It routes cleanly in about 10 minutes, and one run at full size (75,134 cells after layout) passed every check with 131.9 ps of setup slack (`syn/README.rst`). |
 | The builder's level short (LEVEL_SHORT, ERROR bit 8) is reached at the ports only past the epoch limit, so no top-level test reaches it. The level book unit testbench (`tmq_book_levels_tb`) drives both of its cases directly. | The order table governs every decrease, so a short needs an order that came back after 65,536 clears of its instrument, which `book_small_epoch_wrap` avoids by writing the order's set. |
+| The gate's sustained rate with uniform traffic is 0.997 events a cycle, not one (`risk_rate_uniform`). | The specification holds an event for one cycle when the event issued before it names the same instrument, and random traffic over 1,024 instruments meets that case about once in a few hundred events. |
+| The gate's proofs are bounded checks of depth 17 to 24 at 2 instruments, with the configuration unit cut away, the open notional and the rate bucket left free, and narrow values in the exposure proof. A planted fault (mutant row 89) shows only at depth 23, past the committed depth of its proof. | No induction closed within the few minutes a proof can have in CI. The top-level tests and the checker bound to the gate's ports run the same properties on every test. |
+| The gate's units have not been laid out, so neither the routed netlists nor their equivalence to the RTL exist yet, and `make pnr` lays out none of the gate's units. | Synthesis and one gate-level run (`make synth-risk`, `make gl-risk`) are all that was run on the gate's netlist. |
+| A reset of the gate alone loses every request that is inside the gate at the time, with no answer, and forgets every order and position. | This is the specified behaviour. Reset the source with the gate, or let it cancel by slot, and reload the limits and positions. |
+| A second QUERY written before the first one's result has arrived sees STATUS bit 2 set by the first result. | Software must wait for STATUS bit 2 before writing the next QUERY, as the interface specification says. |
+| The port checker of the gate's testbench stops checking the exposure of a side whose source sends a second request before the first is answered, until a cancel or a reset clears the side. | The checker keeps a small shadow of each side and cannot tell which of two waiting requests a reject answers. The reference model checks every such case exactly. |
+| In the gate's testbench, the scoreboard and the ready monitor both write the model at the clock edge on which the input ready first rises, in an order that the language leaves open (a waived lint warning in `lint/verilator.vlt`). | Every test passes in both simulators as they order the two writes today; another simulator or version could order them differently. |
+| Mutant row 93 of the gate (a fill event decoded from all ones instead of all zeros in the intake) survives its test, and no proof of its equivalence has closed. It is listed in `dv/mutants/known_survivors.txt`. | Every field that a fill leaves unset reaches only logic that first checks the event's kind, so the fault looks equivalent. An eqy run over the gate did not finish partitioning in 15 minutes, and a miter of the intake, limits and state units passed its 8-cycle base case but its induction did not close. |
+| While a refusal of the gate lasts (a long limit or the kill), the quote engine requotes the refused side about every 30 cycles (`tmq_risk_chain_tb`). | This is the engine's specified behaviour. It adds message load between the engine and the gate, not at order entry. |
