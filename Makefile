@@ -326,16 +326,20 @@ gl-risk:
 coverage:
 	@$(MAKE) --no-print-directory -k -j 3 --output-sync=line coverage-engine coverage-book coverage-risk
 
-# Jobs of each coverage build's C++ compile, 0 for one per core
+# Jobs of each coverage build's C++ compile, 0 for one per core. Verilator leaves its compile
+# to the job slots of a calling make when it finds any. The blocks hold those slots while they
+# run side by side, which left each build compiling one file at a time, so the builds are
+# started without them.
 COVERAGE_BUILD_JOBS ?= 0
+COVERAGE_VERILATOR = MAKEFLAGS= $(VERILATOR)
 
 # Build the engine's C++ at the simulator's default optimization, because its long tests run four
 # to five times faster than at -O0
 coverage-engine:
 	@mkdir -p $(BUILD)/coverage
 	@echo "coverage: build $(TB_TOP) with line and branch coverage"
-	$(VERILATOR) --binary --timing --assert --coverage-line --coverage-user --x-assign unique --x-initial unique --timescale 1ns/1ps \
-	  -Wno-fatal lint/verilator.vlt --top-module $(TB_TOP) \
+	$(COVERAGE_VERILATOR) --binary --timing --assert --coverage-line --coverage-user --x-assign unique --x-initial unique \
+	  --timescale 1ns/1ps -Wno-fatal lint/verilator.vlt --top-module $(TB_TOP) \
 	  -f $(RTL_F) -f $(MACROS_F) -f $(TB_F) \
 	  --Mdir $(BUILD)/coverage/obj -o V$(TB_TOP) -j $(COVERAGE_BUILD_JOBS)
 	rm -f $(BUILD)/coverage/*.dat
@@ -353,7 +357,7 @@ BOOK_COVER := dv/book/tb/tmq_book_cover.sv
 
 # Compile the builder's coverage C++ without optimization. The build then takes about a minute
 # instead of about ten, and the short builder tests do not need the speed.
-BOOK_COVERAGE_BUILD = $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user --x-assign unique \
+BOOK_COVERAGE_BUILD = $(COVERAGE_VERILATOR) --binary --timing --assert --coverage-line --coverage-user --x-assign unique \
   --x-initial unique --timescale 1ns/1ps -Wno-fatal lint/verilator.vlt --top-module $(BOOK_TB_TOP) \
   -f $(BOOK_RTL_F) -f $(MACROS_F) -f $(BOOK_TB_F) $(BOOK_COVER) -o V$(BOOK_TB_TOP) -j $(COVERAGE_BUILD_JOBS) \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
@@ -387,7 +391,7 @@ coverage-book:
 # The gate's cover points sit in a module bound into its top, built only here. Its C++ is
 # compiled unoptimized, as the builder's is.
 RISK_COVER := dv/risk/tb/tmq_risk_cover.sv
-RISK_COVERAGE_BUILD = $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user --x-assign unique \
+RISK_COVERAGE_BUILD = $(COVERAGE_VERILATOR) --binary --timing --assert --coverage-line --coverage-user --x-assign unique \
   --x-initial unique --timescale 1ns/1ps -Wno-fatal lint/verilator.vlt --top-module $(RISK_TB_TOP) \
   -f $(RISK_RTL_F) -f $(MACROS_F) -f $(RISK_TB_F) $(RISK_COVER) -o V$(RISK_TB_TOP) -j $(COVERAGE_BUILD_JOBS) \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
