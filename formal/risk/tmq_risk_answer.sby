@@ -13,19 +13,20 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D TMQ_FORMAL_DUT --ignore-assertions -G INSTRUMENTS=2 -G REQUEST_DEPTH=2 -G ACK_DEPTH=2 -G FILL_DEPTH=2 --top tmq_risk_answer_formal_dut -f rtl/tmq_risk.f tmq_risk_answer_formal.sv
+read_slang -D SYNTHESIS --ignore-assertions -G INSTRUMENTS=2 -G REQUEST_DEPTH=2 -G ACK_DEPTH=2 -G FILL_DEPTH=2 --top tmq_risk_formal_dut -f rtl/tmq_risk.f tmq_risk_formal_dut.sv
 # Drive commands and the kill register from the harness, and leave the stateless check results,
 # the open notional and the rate bucket free, because no property here depends on which requests
 # pass. Cutting the last two by their source files removes the release multipliers.
-cutpoint tmq_risk_answer_formal_dut/w:u_top.u_config.cmd_valid_o
-cutpoint tmq_risk_answer_formal_dut/w:u_top.u_config.cmd_o
-cutpoint tmq_risk_answer_formal_dut/w:u_top.u_config.kill_o
-cutpoint tmq_risk_answer_formal_dut/w:u_top.u_limits.check_o
-cutpoint tmq_risk_answer_formal_dut/a:src=*tmq_risk_state_release.sv*
-cutpoint tmq_risk_answer_formal_dut/a:src=*tmq_risk_state_bucket.sv*
+cutpoint tmq_risk_formal_dut/w:u_top.u_config.cmd_valid_o
+cutpoint tmq_risk_formal_dut/w:u_top.u_config.cmd_o
+cutpoint tmq_risk_formal_dut/w:u_top.u_config.kill_o
+cutpoint tmq_risk_formal_dut/w:u_top.u_limits.check_o
+cutpoint tmq_risk_formal_dut/a:src=*tmq_risk_state_release.sv*
+cutpoint tmq_risk_formal_dut/a:src=*tmq_risk_state_bucket.sv*
 read_slang -D SYNTHESIS -G INSTRUMENTS=2 -G REQUEST_DEPTH=2 -G ACK_DEPTH=2 -G FILL_DEPTH=2 --top tmq_risk_answer_formal rtl/tmq_risk_pkg.sv tmq_risk_answer_formal.sv
 prep -top tmq_risk_answer_formal
 
 [files]
 rtl ../../rtl
+tmq_risk_formal_dut.sv
 tmq_risk_answer_formal.sv
