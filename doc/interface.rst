@@ -3379,3 +3379,1186 @@ Gate limits
 * The kill stops new orders but cancels nothing. The source must cancel its live orders.
 * A reset of the gate loses the answers of the requests inside it and every order and
   position. Software must write limits and positions again.
+
+Order-entry engine
+------------------
+
+The order-entry engine turns the requests of an order source into messages of the exchange's
+order-entry protocol, sends them in TCP segments over up to four TCP connections (sessions) to
+the exchange, and turns the exchange's answers into the quote engine's ack and fill records. Its
+request, ack and fill records are the quote engine's, so it can follow the engine directly or the
+risk gate's request output. It is a block of its own with its own top (``tmq_oe_top``), file list
+(``rtl/tmq_oe.f``), package (``tmq_oe_pkg``), registers and register header
+(``include/tmq_oe_regs.h``).
+
+Speculative transmit hides the time that an upstream check takes. With the verdict port enabled,
+every request waits for one verdict, pass or reject, and a message whose verdict has not arrived
+may still start its frame on the wire. The frame's last beat goes out only with the verdict
+known. On a pass the segment is committed. On a reject, or when the verdict is still missing as
+the last beat falls due, the last beat carries the MAC's abort flag, so the frame ends with a bad
+FCS, the exchange never sees it, and its bytes take no TCP sequence space.
+
+Everything is synchronous to ``clk`` (575 MHz), and every time below is counted in cycles of
+that clock. The MAC streams are on ``clk``, and crossing into the MAC's own clock is the MAC's
+job.
+
+Order-entry sizes
+~~~~~~~~~~~~~~~~~
+
+The sizes are fields of the configuration struct ``tmq_oe_pkg::cfg_t``, passed to the top as the
+parameter ``CFG``. The request, ack, fill and verdict structs are the type parameters ``req_t``,
+``ack_t``, ``fill_t`` and ``verdict_t``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Default
+     - Meaning
+   * - ``instruments``
+     - 1,024
+     - Instruments served, numbered from 0. At most 1,024.
+   * - ``sessions``
+     - 4
+     - TCP sessions, numbered from 0. At most 4.
+   * - ``tx_ring_bytes``
+     - 4,096
+     - Transmit ring of each session, a power of two and a multiple of 8
+   * - ``rx_ring_bytes``
+     - 4,096
+     - Receive ring of each session, a power of two and a multiple of 8, at most 65,535 + 1
+   * - ``queue_depth``
+     - 32
+     - Message descriptors in the send queue of each session
+   * - ``report_depth``
+     - 32
+     - Entries of the report FIFO, shared by acks and fills
+   * - ``verdict_depth``
+     - 32
+     - Requests that can wait for their verdicts at once, at least 8
+   * - ``software_depth``
+     - 64
+     - 64-bit words of the software receive FIFO, at least 8
+
+Order-entry ports
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 10 48
+
+   * - Port
+     - Width
+     - Direction
+     - Function
+   * - ``clk``
+     - 1
+     - in
+     - Clock, 575 MHz
+   * - ``rst_ni``
+     - 1
+     - in
+     - Asynchronous reset, active low
+   * - ``req_valid_i``, ``req_ready_o``, ``req_i``
+     - 128
+     - in
+     - Requests from the source, the quote engine's request record
+   * - ``verdict_valid_i``, ``verdict_ready_o``, ``verdict_i``
+     - 16
+     - in
+     - Verdicts, one per request in request order while CONTROL bit 0 is set
+   * - ``ack_valid_o``, ``ack_ready_i``, ``ack_o``
+     - 64
+     - out
+     - Acks to the source, the quote engine's ack record
+   * - ``fill_valid_o``, ``fill_ready_i``, ``fill_o``
+     - 64
+     - out
+     - Fills to the source, the quote engine's fill record
+   * - ``mac_tx_valid_o``, ``mac_tx_ready_i``, ``mac_tx_data_o``, ``mac_tx_keep_o``,
+       ``mac_tx_last_o``, ``mac_tx_abort_o``
+     - 64
+     - out
+     - One Ethernet frame without preamble and FCS. ``mac_tx_abort_o`` is valid on the last
+       beat and asks the MAC to end the frame with a bad FCS.
+   * - ``mac_rx_valid_i``, ``mac_rx_data_i``, ``mac_rx_keep_i``, ``mac_rx_last_i``,
+       ``mac_rx_error_i``
+     - 64
+     - in
+     - One received frame without preamble and FCS, with no ready. ``mac_rx_error_i`` on the
+       last beat marks a bad FCS or a MAC fault.
+   * - ``irq_o``
+     - 1
+     - out
+     - Interrupt, a level: any cause of IRQ_STATUS that IRQ_ENABLE enables
+   * - ``s_axi_*``
+     - 32
+     - slave
+     - AXI4-Lite configuration port, 12-bit byte address (`Order-entry registers`_)
+
+The request, verdict, ack, fill and transmit streams use valid and ready, with the handshake
+rules of the gate's ports: a beat is transferred at a rising edge where valid and ready are both
+high, and valid and data are held stable until then. Once the first beat of a frame is offered on
+the transmit port, valid stays high until the frame's last beat has been taken, so the block
+never underruns a frame. The MAC may hold ready low at any beat. The receive port has no ready,
+so the block takes a beat in every cycle in which ``mac_rx_valid_i`` is high. A receive frame
+may pause between beats (valid low).
+
+On both MAC streams byte k of a beat is carried in data bits 8k + 7 to 8k, and the first byte of
+the frame is byte 0 of the first beat. ``keep`` bit k marks byte k as part of the frame. Every
+beat but the last has all keep bits set, and the last beat's keep bits are contiguous from bit 0.
+
+Order-entry records
+~~~~~~~~~~~~~~~~~~~
+
+The request, ack and fill records are the quote engine's (`Request record`_, `Ack record`_ and
+`Fill record`_). The block reads the request's kind, side, slot, instrument, price and quantity.
+The generation and sequence number are not sent to the exchange.
+
+The verdict record has 16 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 10:0
+     - slot
+     - The slot of the request that the verdict answers, 2 x instrument + side
+   * - 11
+     - pass
+     - 1 for pass, 0 for reject
+   * - 15:12
+     - reserved
+     - Ignored
+
+An ack of this block carries the request's slot, instrument and side, a status and, in bits 7:0,
+a reason. Bits 63:32 are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Status
+     - Reason
+     - Meaning
+   * - 0
+     - 0
+     - Accepted, replaced or cancelled by the exchange
+   * - 1
+     - 0
+     - Unknown order: the exchange rejected the request as unknown, or a replace or cancel
+       named a side that the order table does not hold live
+   * - 2
+     - 33 to 38
+     - Rejected by the block (`Order-entry reasons`_)
+   * - 2
+     - 128 to 255
+     - Rejected by the exchange with a reason other than unknown order; bits 6:0 are the low
+       bits of the exchange's reason
+
+A fill carries the instrument, the side and the executed quantity, positive for a bid and
+negative for an ask.
+
+Order-entry reasons
+^^^^^^^^^^^^^^^^^^^
+
+The block's own rejects use the codes below, which do not overlap the risk gate's codes 1 to 13.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Code
+     - Name
+     - Cause
+   * - 33
+     - MALFORMED
+     - Kind 0, slot not 2 x instrument + side, or an instrument at or above ``instruments``
+   * - 34
+     - IN_FLIGHT
+     - The side already has a request in flight
+   * - 35
+     - LIVE
+     - A new for a side that the order table holds live
+   * - 36
+     - DISABLED
+     - A new or replace for a disabled instrument
+   * - 37
+     - SESSION_DOWN
+     - The instrument's session is not open for orders when the request reaches its queue,
+       or the session's queued message was removed by ORDERS_OFF
+   * - 38
+     - SESSION_LOST
+     - The session ended while the request was queued or in flight
+
+Exchange protocol
+~~~~~~~~~~~~~~~~~
+
+The exchange's order-entry protocol is carried as a byte stream in each direction of a session.
+Integers are little-endian. Every message is a multiple of 8 bytes long and begins with its
+length in bytes 0 and 1 (the whole message) and its type in byte 2. Bytes that the table does not
+name are zero when sent and ignored when received.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 8 8 62
+
+   * - Message
+     - Way
+     - Type
+     - Length
+     - Fields (byte offsets)
+   * - NEW
+     - out
+     - 0x01
+     - 24
+     - 3 side (0 bid, 1 ask), 4 to 7 token, 8 to 11 security id, 12 to 15 price, 16 to 19
+       quantity
+   * - REPLACE
+     - out
+     - 0x02
+     - 24
+     - 4 to 7 token of the live order, 8 to 11 new token, 12 to 15 price, 16 to 19 quantity
+   * - CANCEL
+     - out
+     - 0x03
+     - 8
+     - 4 to 7 token of the live order
+   * - HEARTBEAT
+     - both
+     - 0x04
+     - 8
+     - none
+   * - ACCEPTED
+     - in
+     - 0x11
+     - 8
+     - 4 to 7 token
+   * - REPLACED
+     - in
+     - 0x12
+     - 16
+     - 4 to 7 old token, 8 to 11 new token
+   * - CANCELED
+     - in
+     - 0x13
+     - 8
+     - 4 to 7 token
+   * - REJECTED
+     - in
+     - 0x14
+     - 8
+     - 3 reason (1 means unknown order), 4 to 7 token
+   * - EXECUTED
+     - in
+     - 0x15
+     - 24
+     - 4 to 7 token, 8 to 11 executed quantity, 12 to 15 price, 16 to 19 leaves quantity
+
+Every other type is a software message of 8 to 64 bytes, sent and received by software
+(`Software messages`_). An inbound message is a protocol error if its length is below 8, not a
+multiple of 8 or above 64, or if its type is one of HEARTBEAT, ACCEPTED, REPLACED, CANCELED,
+REJECTED and EXECUTED and its length differs from the table.
+
+Orders are named by 32-bit tokens that the block chooses. Bits 31:21 hold the slot, 2 x
+instrument + side, and bits 20:0 count the orders of that side. The count starts at 0 after
+reset, is taken by every new and every replace of the side, and wraps after 2^21 orders. The
+protocol only requires that a token is never reused while an order or request with it is open on
+the session, and a side has at most one order and one request open at a time.
+
+The exchange answers requests in the order it processed them, and the accept of an order
+precedes every execution of it. When a TCP connection ends, the exchange cancels that session's
+open orders.
+
+Frames
+~~~~~~
+
+Frames are Ethernet II without a VLAN tag, IPv4 and TCP, and the block sends them with the fields
+below. Multi-byte header fields are big-endian, as in every Internet header, while the exchange's
+messages inside the payload are little-endian.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Bytes
+     - Field
+     - Value sent
+   * - 0 to 5
+     - Destination MAC
+     - The session's peer MAC
+   * - 6 to 11
+     - Source MAC
+     - MAC_LO and MAC_HI
+   * - 12 to 13
+     - EtherType
+     - 0x0800
+   * - 14
+     - Version, header length
+     - 0x45
+   * - 15
+     - DSCP, ECN
+     - 0
+   * - 16 to 17
+     - Total length
+     - 40 + payload bytes, or 44 for a SYN
+   * - 18 to 19
+     - Identification
+     - The session's frame counter, which counts every frame that the block starts for the
+       session, aborted frames included, from 0 at CONNECT
+   * - 20 to 21
+     - Flags, fragment offset
+     - 0x4000 (DF)
+   * - 22
+     - TTL
+     - TTL register
+   * - 23
+     - Protocol
+     - 6
+   * - 24 to 25
+     - Header checksum
+     - Over bytes 14 to 33
+   * - 26 to 29, 30 to 33
+     - Source and destination IP
+     - IP register, the session's peer IP
+   * - 34 to 37
+     - Ports
+     - The session's local port, then its peer port
+   * - 38 to 41
+     - Sequence number
+     - See `Order-entry sessions`_
+   * - 42 to 45
+     - Acknowledgment number
+     - rcv_nxt, or 0 in the first SYN
+   * - 46
+     - Data offset
+     - 0x50, or 0x60 in a SYN
+   * - 47
+     - Flags
+     - ACK on every segment but the first SYN, PSH with data, SYN, FIN and RST as sent
+   * - 48 to 49
+     - Window
+     - The receive window (`Order-entry receive`_)
+   * - 50 to 51
+     - Checksum
+     - Over the pseudo-header, the TCP header and the payload
+   * - 52 to 53
+     - Urgent pointer
+     - 0
+   * - 54 to 57
+     - MSS option, SYN only
+     - Kind 2, length 4, the session's MSS register
+
+The payload starts at byte 54 (58 in a SYN, which carries none). A frame shorter than 60 bytes
+is padded with zero bytes to 60, and the padding is outside the IP total length. A received frame
+may carry padding or bytes beyond the IP total length, and they are ignored.
+
+Orders and answers
+~~~~~~~~~~~~~~~~~~
+
+Instrument table
+^^^^^^^^^^^^^^^^
+
+Each instrument has a record of three fields, written by software through INSTR_WRITE
+(`Order-entry registers`_): enabled, the session that carries its orders, and the exchange's
+32-bit security id. After reset every record is zero, so every instrument is disabled and on
+session 0.
+
+A record write is refused with SLVERR while either side of the instrument is live or has a
+request in flight, unless it changes only the enabled bit. So a replace or cancel always goes on
+the session that holds its order. While an instrument write is being processed the request port
+takes nothing, so every request sees its instrument's record from before or after the write.
+
+Sides and tokens
+^^^^^^^^^^^^^^^^
+
+The order table holds, for each side of each instrument, whether an order is live, the live
+order's count, the next count, and the request in flight (none, new, replace or cancel) with
+its count. A request's message is sent on the session that the instrument's record named when
+the request was taken.
+
+Requests
+^^^^^^^^
+
+A request is checked in the order below. The first check that fails decides the answer, and a
+request that passes them all is in flight from then on and its message is queued.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Check, in order
+     - Result when it fails
+   * - Malformed: kind 0, slot not 2 x instrument + side, instrument at or above ``instruments``
+     - Reject MALFORMED
+   * - The side has a request in flight
+     - Reject IN_FLIGHT
+   * - A new for a side that is live
+     - Reject LIVE
+   * - A new or replace for a disabled instrument (a cancel still goes)
+     - Reject DISABLED
+   * - A replace or cancel for a side that is not live
+     - Ack status 1, nothing is sent
+   * - The request's session is not ESTABLISHED with ORDERS_ON when the request reaches its
+       queue
+     - Reject SESSION_DOWN
+
+A request that passes sets the side as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Kind
+     - Side update
+     - Message
+   * - new
+     - In flight new with the next count, next count + 1
+     - NEW with that token, the instrument's security id, side, price and quantity
+   * - replace
+     - In flight replace with the next count, next count + 1
+     - REPLACE with the live token, the new token, price and quantity
+   * - cancel
+     - In flight cancel with the live count
+     - CANCEL with the live token
+
+Answers
+^^^^^^^
+
+The exchange's answers are matched by the token's slot and count. An answer whose slot is not
+well formed, or that arrives on a session other than the instrument's, matches nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Answer
+     - Side update
+     - Report
+   * - ACCEPTED of the count of a new in flight
+     - Live with that count, nothing in flight
+     - Ack status 0
+   * - REPLACED whose new token has the count of a replace in flight (the old token is not
+       checked)
+     - Live count becomes that count, nothing in flight
+     - Ack status 0
+   * - CANCELED of the live count with a cancel in flight
+     - Not live, nothing in flight
+     - Ack status 0
+   * - CANCELED of the live count with no cancel in flight (the exchange's own cancel)
+     - Not live
+     - None. Counted (EXCHANGE_CANCELS) and latched for software as unmatched answers are.
+   * - REJECTED of the count in flight, reason 1
+     - Nothing in flight, and not live for a replace or cancel
+     - Ack status 1
+   * - REJECTED of the count in flight, another reason
+     - Nothing in flight
+     - Ack status 2, reason 0x80 + the low seven bits of the exchange's reason
+   * - EXECUTED of any count
+     - Not live when the count is the live one, the side is live and leaves is 0
+     - Fill of the executed quantity, positive for a bid and negative for an ask
+   * - Any other answer
+     - None
+     - None. Counted (UNMATCHED), latched in UNMATCHED_INFO and UNMATCHED_TOKEN, and
+       IRQ_STATUS bit 5 is set.
+
+An execution of the old token after a replace, which the exchange sends when the old order
+traded before the replace took effect, is a fill like any other.
+
+Every request taken at the port gets exactly one answer on the ack port, except a request whose
+verdict is a reject, which gets none from the block because the verdict's source answers it.
+
+Verdicts and speculation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+With CONTROL bit 0 set, every request taken gets exactly one verdict, in request order,
+including the requests that the block answers itself. The verdict port's ready is high only
+while at least one request taken in an earlier cycle waits for its verdict, so a verdict is taken
+in the cycle after its request's handshake at the earliest, and at most ``verdict_depth``
+requests wait at once (the request port holds while that many wait). A verdict whose slot differs
+from its request's slot is counted (VERDICT_MISMATCH), sets IRQ_STATUS bit 6 and is taken as a
+reject. A pass verdict never delays a request, so requests are still taken one a cycle with the
+verdict port on.
+
+While a request's verdict is unknown, every answer that the block makes itself for it (a reject
+of `Order-entry reasons`_ or an unknown-order ack) is held. It leaves in its place in the report
+order once the verdict passes, and it is dropped if the verdict rejects.
+
+A request whose verdict rejects before its message is sent takes its side back out of flight,
+as if it had never been taken, and its message is removed from the queue unsent. The rules for a
+queued message whose verdict is needed are:
+
+* Pass known before its segment starts: the message is firm and goes in firm segments.
+* Reject known before its segment starts: the message is removed from the queue unsent.
+* Unknown, with CONTROL bit 1 (speculation) set, when the message is the first unsent one of its
+  queue and its session may send new data: it goes alone in a speculative segment. With
+  speculation off it waits.
+* A speculative frame's last beat is offered only once the verdict is known or the beat falls
+  due. On a pass the segment is committed as a firm one would be (SPEC_COMMITTED). On a reject
+  the last beat carries abort, nothing is committed, and the message is removed
+  (SPEC_REJECTED). If the verdict is still unknown in the cycle the last beat falls due, the last
+  beat carries abort, the message stays queued as unsent (SPEC_LATE), and it is sent again only
+  once its verdict is known.
+
+A verdict that arrives before the last beat falls due costs no cycle. A change of CONTROL bit 0
+while any request waits for its verdict is refused with SLVERR (STATUS bit 3 shows such a wait).
+
+Report order and credits
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Acks and fills leave through one report FIFO of ``report_depth`` entries, in the order in which
+the block produced them, and only the FIFO's head is offered, on the ack port or the fill port.
+The reports of one side therefore leave in the exchange's order, and a held answer at the head
+holds every report behind it until its verdict arrives. A request is taken only with a FIFO
+entry reserved for its answer, and an exchange answer is taken from the decoder only with an
+entry reserved, so the order table never waits for the ack or fill port. When the ports are held
+off, the FIFO fills, the decoder waits, the receive ring fills and the session's receive window
+closes. Nothing is dropped.
+
+Send queues and segments
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each session has a send queue of ``queue_depth`` message descriptors in request order. A request
+is taken at the port only when the queue of the session that its instrument's record names has a
+free entry that no earlier request in the block has reserved. A request for a full session
+therefore holds the port, and every request behind it waits. Software can take a stuck session
+out with ORDERS_OFF, which answers every order message still queued for it with a SESSION_DOWN
+reject and lets later requests for it be rejected at once.
+
+A firm segment carries the session's queued firm messages in order, from the first unsent one,
+as many as fit in the MSS, the usable peer window and the free space of the transmit ring. A
+message with an unknown verdict ends the batch. Heartbeats and software messages are always
+firm. The block never splits a message across segments, so every segment carries whole messages
+and starts and ends on a word of the stream. The MSS of a session is the smaller of its MSS
+register and the MSS option of the peer's SYN-ACK (536 without one), rounded down to a multiple
+of 8.
+
+At each frame boundary the block picks one segment, in this order of priority: an RST, a SYN, an
+owed pure ACK, a retransmission, a FIN, new data (round robin over the sessions with new data to
+send), a heartbeat, a window probe. The next frame may start in the cycle after the last beat of
+the previous one has been taken or in the cycle after that, so there is at most one idle cycle
+between frames.
+
+New data
+^^^^^^^^
+
+New data may go only when snd_max + length - snd_una is at most ``tx_ring_bytes`` and snd_max +
+length is at most snd_una + the peer's window. Its words are written into the transmit ring as
+the beats leave, and they count only once the segment commits. A commit advances snd_max by the
+segment's length and moves the committed messages out of the queue. An aborted segment changes
+neither, and its words in the ring are overwritten by the next segment.
+
+Retransmission
+^^^^^^^^^^^^^^
+
+Retransmission is go-back-N. On a retransmission timeout, or on the third duplicate ACK, snd_nxt
+is set back to snd_una rounded down to a multiple of 8, and the session resends from its ring up
+to snd_max, in segments of at most the MSS, before new data may go. Bytes that the peer already
+holds may be sent again. A retransmitted segment is read from the ring, so it carries exactly the
+committed bytes. A decision that moves snd_nxt takes effect at the next frame boundary, and a
+segment on the wire when it is made still commits: snd_max advances, and snd_nxt stays where the
+decision put it.
+
+Order-entry sessions
+~~~~~~~~~~~~~~~~~~~~
+
+Each session follows the client states of TCP: CLOSED, SYN_SENT, ESTABLISHED, FIN_WAIT_1,
+FIN_WAIT_2, CLOSING, TIME_WAIT, CLOSE_WAIT and LAST_ACK. It holds snd_una, snd_nxt and snd_max
+(send), rcv_nxt (receive), the peer's window with the sequence and acknowledgment numbers that
+last set it, the duplicate ACK count, the retransmission timeout and its retry count, and the
+initial sequence numbers of both directions. Orders go on a session only in ESTABLISHED with
+ORDERS_ON, and leaving ESTABLISHED clears ORDERS_ON.
+
+Commands
+^^^^^^^^
+
+Software controls a session through its COMMAND register. A command that the session's state
+does not allow is refused with SLVERR and does nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Command
+     - Allowed in
+     - Effect
+   * - CONNECT
+     - CLOSED, once the session's sweep has ended
+     - snd_una = snd_nxt = snd_max = ISS register, SYN with sequence number ISS and the MSS
+       option, state SYN_SENT
+   * - CLOSE
+     - ESTABLISHED, CLOSE_WAIT
+     - ORDERS_ON is cleared. A FIN is sent once every queued message has been committed, and
+       the state becomes FIN_WAIT_1 or LAST_ACK.
+   * - ABORT
+     - every state but CLOSED
+     - An RST with sequence number snd_max at once, then CLOSED
+   * - ORDERS_ON
+     - ESTABLISHED
+     - Orders may be queued on the session
+   * - ORDERS_OFF
+     - every state
+     - ORDERS_ON is cleared, and the session's queued order messages are removed and answered
+       SESSION_DOWN (`Send queues and segments`_)
+
+Segment processing
+^^^^^^^^^^^^^^^^^^
+
+A received segment that passes every check of `Order-entry receive`_ is processed by its
+session as the standard rules for a TCP client with no out-of-order buffer direct. The table
+gives the cases that the tests rely on. In it, an acceptable segment is one whose sequence range
+holds rcv_nxt, or that is empty and starts at rcv_nxt, with the window as the standard rules
+define it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - State
+     - Segment
+     - Action
+   * - SYN_SENT
+     - SYN and ACK of ISS + 1
+     - irs = its sequence number, rcv_nxt = irs + 1, snd_una = snd_nxt = snd_max = ISS + 1,
+       window and MSS taken, pure ACK owed, ESTABLISHED
+   * - SYN_SENT
+     - RST with ACK of ISS + 1
+     - CLOSED, lost (last error RESET)
+   * - SYN_SENT
+     - ACK of anything other than ISS + 1, without RST
+     - RST with that acknowledgment number as its sequence number, state unchanged
+   * - SYN_SENT
+     - Any other segment
+     - Dropped
+   * - Synchronized
+     - RST with sequence number rcv_nxt
+     - CLOSED, lost (last error RESET)
+   * - Synchronized
+     - RST with another sequence number in the window
+     - Challenge ACK (a pure ACK), nothing else
+   * - Synchronized
+     - RST outside the window
+     - Dropped
+   * - Synchronized
+     - SYN
+     - Pure ACK owed, segment dropped
+   * - Synchronized
+     - Not acceptable (starts beyond rcv_nxt, holds only old bytes, a probe below rcv_nxt, or
+       lies beyond the window), not RST
+     - Pure ACK owed at once, segment dropped
+   * - Synchronized
+     - ACK beyond snd_max
+     - Pure ACK owed, segment dropped
+   * - Synchronized
+     - ACK above snd_una up to snd_max
+     - snd_una = ACK, duplicate count 0, timer restarted (stopped when snd_una = snd_max),
+       timeout back to its initial value, retry count 0
+   * - Synchronized
+     - ACK equal to snd_una, no data, no SYN or FIN, window unchanged, snd_una below snd_max
+     - Duplicate ACK counted. The third moves snd_nxt (`Retransmission`_).
+   * - Synchronized
+     - Any acceptable segment with ACK
+     - The window is taken when the segment's sequence number is above the one that last set
+       it, or equal with an acknowledgment number at or above the one that last set it
+   * - Synchronized
+     - Acceptable payload
+     - The bytes from rcv_nxt up to the window's right edge are kept and rcv_nxt advances over
+       them. The bytes before rcv_nxt and beyond the window are trimmed. A delayed ACK is owed.
+   * - ESTABLISHED, FIN_WAIT_1, FIN_WAIT_2
+     - FIN at rcv_nxt after the kept payload
+     - rcv_nxt + 1, pure ACK owed, then CLOSE_WAIT, CLOSING (FIN_WAIT_1 whose FIN is not yet
+       acknowledged) or TIME_WAIT (FIN_WAIT_1 whose FIN this segment acknowledges, and
+       FIN_WAIT_2)
+   * - FIN_WAIT_1
+     - ACK of the FIN
+     - FIN_WAIT_2
+   * - CLOSING
+     - ACK of the FIN
+     - TIME_WAIT
+   * - LAST_ACK
+     - ACK of the FIN
+     - CLOSED
+   * - TIME_WAIT
+     - FIN again
+     - Pure ACK owed, TIME_WAIT timer restarted
+   * - CLOSED
+     - Any segment but an RST
+     - RST: sequence number = the segment's ACK if it has one, else 0 with ACK of its sequence
+       number + its length
+
+A FIN occupies one sequence number after the session's last data byte, and the FIN is
+retransmitted by the same timer as data.
+
+Timers
+^^^^^^
+
+Every timer counts ticks. A tick is TICK_DIVIDER cycles of ``clk``, and with TICK_DIVIDER 0 no
+tick occurs and every timer stands still.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Timer
+     - Rule
+   * - Retransmission
+     - Runs while snd_una is below snd_max (a FIN counted). Starts at RTO_INITIAL, doubles at
+       every expiry up to RTO_MAX, and is reset to RTO_INITIAL when an ACK advances snd_una. At
+       an expiry snd_nxt moves back (`Retransmission`_). The expiry after RETRY_LIMIT expiries
+       in a row aborts the session with an RST and loses it (last error RETRIES).
+   * - SYN retry
+     - In SYN_SENT, the same rules, resending the SYN. Past the retry limit the session is
+       closed and lost (last error SYN_RETRIES).
+   * - Delayed ACK
+     - Started by kept payload. At expiry a pure ACK is owed unless a segment has carried the
+       acknowledgment already. With DELAYED_ACK 0 the ACK is owed at once.
+   * - Persist
+     - Runs while the peer's window is 0 and data waits. Every PERSIST ticks a probe is sent:
+       a segment with no payload and sequence number snd_una - 1.
+   * - Heartbeat
+     - In ESTABLISHED, restarted by every segment that carries data. At expiry a HEARTBEAT
+       message is queued as a firm message (HEARTBEATS_OUT).
+   * - TIME_WAIT
+     - Started on entry to TIME_WAIT. At expiry the session goes to CLOSED.
+
+Session end
+^^^^^^^^^^^
+
+A session that reaches CLOSED by any path ends its connection. A new-data frame of it on the wire
+is aborted at its last beat, its queue is flushed (order messages answered SESSION_LOST, held for
+a verdict that is still unknown, and heartbeats and software messages dropped), and a sweep of the
+order table then runs for it: every side of an instrument on the session that is in flight is
+answered SESSION_LOST and set to nothing in flight, and every live side is set not live, since
+the exchange cancels those orders. Requests still inside the block find the session not open
+when they reach its queue and are rejected SESSION_DOWN. CONNECT is refused until the session's
+sweep has ended, so a sweep never meets an order of the next connection. The session's event bit
+in IRQ_STATUS is set at the end of the sweep, and STATE bit 5 is set while the sweep runs. A
+session is lost when it ends by an RST, by the retry limit, by ABORT or by a protocol error.
+
+Order-entry receive
+~~~~~~~~~~~~~~~~~~~
+
+The block parses each received frame at one beat a cycle and keeps it only if all of these hold,
+in this order of the drop reason that is counted for the first that fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Drop
+     - Name
+     - Frame dropped when
+   * - 8
+     - LENGTH
+     - The frame ends before its IP header, its TCP header or its IP total length is complete
+   * - 0
+     - NOT_IPV4
+     - The EtherType is not 0x0800
+   * - 1
+     - IP_HEADER
+     - The version is not 4, the header length not 5, or the frame is a fragment (MF set or a
+       fragment offset)
+   * - 2
+     - NOT_TCP
+     - The protocol is not 6
+   * - 3
+     - ADDRESS
+     - The destination MAC or destination IP is not the block's
+   * - 4
+     - IP_CHECKSUM
+     - The IP header checksum fails
+   * - 5
+     - TCP_CHECKSUM
+     - The TCP checksum fails
+   * - 6
+     - NO_SESSION
+     - No session's peer IP, peer port and local port match and the session is not in CLOSED
+       (a frame for a session in CLOSED is answered with an RST instead, `Segment processing`_)
+   * - 7
+     - MAC_ERROR
+     - The error flag is set on the last beat
+
+A frame that fails more than one check is counted once, for the first reason in the table's
+order. TCP options other than MSS are skipped by the data offset. During reset and its sweep
+every frame is dropped without being counted.
+
+A kept segment's payload bytes are written into the session's receive ring at their stream
+offset, and the session's rcv_nxt advances only at the end of a frame that passed every check. A
+frame that fails leaves rcv_nxt and the ring's committed bytes as they were.
+
+The receive ring holds the committed bytes not yet decoded. The window that the block advertises
+is the ring's free space, ``rx_ring_bytes`` minus the bytes committed and not decoded, so the
+window's right edge never moves left. When the window grows from below the MSS to the MSS or
+more, the session owes a pure ACK (a window update), so a peer stopped by a closed window
+resumes without waiting for a probe.
+
+Software messages
+~~~~~~~~~~~~~~~~~
+
+The decoder frames each session's committed bytes into messages by their length. Answers go to
+the order table, heartbeats are counted (HEARTBEATS_IN), and every other message goes whole to
+the software receive FIFO with its session and length. When the order table or the FIFO has no
+room, the decoder waits and the session's window closes, and nothing is dropped. A protocol error
+aborts the session with an RST and loses it (last error PROTOCOL), counts PROTOCOL_ERRORS and
+sets IRQ_STATUS bit 7.
+
+Software reads a received message through SW_RX_STATUS, which shows whether a message is at the
+FIFO's head with its session and length, and then reads SW_RX_DATA once for every 4 bytes of it,
+in stream order. Each read returns the next 32 bits, least significant byte first.
+
+Software sends a message by writing it into the software message buffer (up to 64 bytes, a
+multiple of 8) and then SW_SEND with the session and the length. The message enters that
+session's queue as a firm message outside the order table, and STATUS bit 2 stays set until it
+has been committed. SW_SEND is refused while STATUS bit 2 is set, for a length that is not a
+multiple of 8 from 8 to 64, and for a session that is not ESTABLISHED. If the session ends first,
+the message is dropped, STATUS bit 2 clears and the session's event bit is set.
+
+Order-entry latency and rates
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Measure
+     - Figure
+   * - Request handshake to the first beat of its frame, idle link, session open, window open,
+       verdicts off or speculation on
+     - 8 cycles or less
+   * - A verdict that arrives before the frame's last beat falls due
+     - costs no cycle
+   * - Last beat of a received segment to the first beat of its first answer's ack or fill,
+       ports ready
+     - 12 cycles or less
+   * - Receive
+     - one beat every cycle, back-to-back minimum frames, nothing dropped while the report
+       ports are ready
+   * - Transmit
+     - back-to-back frames with at most one idle cycle between them, full MSS segments when
+       messages wait
+   * - Requests
+     - one a cycle taken while the session queues have room
+
+Order-entry reset and initialization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst_ni`` is an asynchronous active-low reset, and its release is synchronized inside the block
+by two flops. There is one clock domain. After the release the block runs an initialization
+sweep that writes every instrument record (disabled, session 0, security id 0) and every order
+table row (nothing live or in flight, counts 0). The sweep takes ``instruments`` cycles and
+ends no later than cycle ``instruments`` + 16 after the release, when STATUS bit 0 rises.
+
+* While ``rst_ni`` is low and until the sweep has ended, ``req_ready_o`` and ``verdict_ready_o``
+  are low, ``ack_valid_o``, ``fill_valid_o`` and ``mac_tx_valid_o`` are low, and every received
+  frame is dropped without being counted.
+* The AXI slave answers from cycle 2 after the release. Reads return normally during the sweep.
+  An instrument write or a session command during the sweep gets SLVERR and does nothing.
+  Other registers can be written.
+* Every session is CLOSED with its sweep ended, every register is 0, and every counter is 0.
+
+A reset of the block alone drops its TCP connections without an RST. The exchange's next segment
+for a session finds it CLOSED and is answered with an RST, and the exchange then cancels the
+session's orders. Requests that the source has sent and that are still unanswered get no answer
+from the block, so the source must be reset with the block or told by software to forget them.
+
+A reset of the source alone leaves the block's sides live and in flight. Their answers leave as
+acks and fills that the source no longer expects. A new for a side that is still live is
+rejected LIVE, and a request for a side in flight is rejected IN_FLIGHT until its answer has
+come, so the block never opens a second order on a side.
+
+Order-entry counters
+~~~~~~~~~~~~~~~~~~~~
+
+Counter i is a 32-bit register at 0x200 + 4 x i. Every counter wraps and is cleared by CONTROL
+bit 2. A counter clear in the cycle of an event loses that event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - TX_FRAMES
+     - Frames whose last beat was taken without abort
+   * - 1
+     - TX_BYTES
+     - Bytes of those frames, padding included
+   * - 2
+     - RX_FRAMES
+     - Frames kept by the receive checks
+   * - 3
+     - RX_BYTES
+     - Payload bytes of kept frames that were committed to a receive ring
+   * - 4
+     - RETRANSMITTED
+     - Segments sent from the transmit ring
+   * - 5
+     - DUPLICATE_ACKS
+     - Duplicate ACKs
+   * - 6
+     - SPEC_COMMITTED
+     - Speculative frames committed
+   * - 7
+     - SPEC_REJECTED
+     - Speculative frames aborted by a reject verdict
+   * - 8
+     - SPEC_LATE
+     - Speculative frames aborted because the verdict was late
+   * - 9
+     - VERDICT_MISMATCH
+     - Verdicts whose slot differed from their request's
+   * - 10 to 15
+     - REJECTS
+     - The block's rejects by reason, counter 10 + reason - 33, including held ones that
+       were dropped
+   * - 16
+     - UNMATCHED
+     - Answers that matched nothing
+   * - 17
+     - EXCHANGE_CANCELS
+     - Cancels of live orders that the exchange made on its own
+   * - 18
+     - HEARTBEATS_IN
+     - Heartbeats received
+   * - 19
+     - HEARTBEATS_OUT
+     - Heartbeats committed
+   * - 20
+     - SW_IN
+     - Messages written into the software receive FIFO
+   * - 21
+     - SW_OUT
+     - Software messages committed
+   * - 22
+     - PROTOCOL_ERRORS
+     - Inbound protocol errors
+   * - 23
+     - RST_SENT
+     - RST segments sent
+   * - 24 to 32
+     - DROPS
+     - Received frames dropped, counter 24 + drop reason (`Order-entry receive`_)
+
+Where order-entry operations meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Requests, answers, removals and instrument writes pass one ordered pipeline, and the result is
+that of processing them one at a time in the order in which they enter it. In one cycle an
+exchange answer or sweep step enters first, then a removal from a send queue, then an instrument
+write, then a request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - A verdict offered in the cycle of its request's handshake
+     - It is taken in the next cycle at the earliest.
+   * - A verdict and the last beat of its speculative frame
+     - A verdict taken in a cycle before the one in which the last beat is first offered
+       decides the frame. One taken later makes the abort a late one, and the message goes
+       again once its verdict is known (a pass) or is removed (a reject).
+   * - An answer and a request of one side in one cycle
+     - The answer enters first and the request sees its effect. A new taken with the ACCEPTED
+       of the same side is rejected LIVE.
+   * - Two events of one instrument back to back, either side
+     - The second sees every effect of the first.
+   * - An instrument write and a request
+     - The request port takes nothing while the write is in the pipeline. A request taken
+       before the write is processed with the old record and goes on the old session; the
+       write is then refused because the side is in flight.
+   * - An ACK or a timeout while a frame is on the wire
+     - The ACK is processed at once. A move of snd_nxt takes effect at the next frame boundary,
+       and the frame on the wire commits as it would have.
+   * - ORDERS_OFF with messages queued or waiting for verdicts
+     - A new-data frame of the session on the wire is aborted at its last beat. Every order
+       message of the session still queued is removed and answered SESSION_DOWN, held while
+       its verdict is unknown. Requests still inside the block are rejected SESSION_DOWN at
+       the queue.
+   * - Session loss with sides in flight, live and waiting for verdicts
+     - As ORDERS_OFF, with SESSION_LOST, then the sweep (`Session end`_).
+   * - A reject verdict for a message in a speculative frame on the wire
+     - The frame is aborted at its last beat and the message is removed.
+   * - CLOSE with messages queued
+     - The FIN follows the last queued message. Requests taken after CLOSE are rejected
+       SESSION_DOWN.
+   * - SW_SEND and order messages of one session
+     - The software message takes its place in the queue's order.
+   * - A counter clear and an event in one cycle
+     - The event is lost to the counter.
+
+Order-entry limits
+~~~~~~~~~~~~~~~~~~
+
+* At most 1,024 instruments and 4 sessions.
+* No window scaling, selective acknowledgment or timestamps, no IP options, no fragments and no
+  VLAN tags. Segments that start beyond rcv_nxt are dropped and answered with an ACK, so the
+  peer must resend them.
+* The MSS register must be 64 or more, so that a software message of 64 bytes fits one segment.
+  A smaller value is used as 64.
+* A side's order count wraps after 2^21 orders.
+* The advertised window is at most ``rx_ring_bytes``, and at most 65,535.
+
+Order-entry registers
+~~~~~~~~~~~~~~~~~~~~~
+
+The AXI4-Lite slave runs on ``clk`` with 32-bit data and a 12-bit byte address, with the
+handshake rules of the gate's slave: one write and one read at a time, the write's address and
+data accepted together, strobes and protection ignored. Registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 58
+
+   * - Address
+     - Name
+     - Access
+     - Function
+   * - 0x000
+     - CONTROL
+     - R/W
+     - Bit 0: verdict port enable. Bit 1: speculation enable. Bit 2: write 1 to clear the
+       counters, reads 0.
+   * - 0x004
+     - STATUS
+     - R
+     - Bit 0: initialization done. Bit 1: a software message waits in the receive FIFO.
+       Bit 2: SW_SEND busy. Bit 3: a request waits for its verdict.
+   * - 0x008
+     - IRQ_STATUS
+     - R/W1C
+     - Bits 3:0: session events. Bit 4: software receive FIFO not empty (a level, not
+       cleared by a write). Bit 5: unmatched answer. Bit 6: verdict mismatch. Bit 7: protocol
+       error.
+   * - 0x00C
+     - IRQ_ENABLE
+     - R/W
+     - One enable per bit of IRQ_STATUS
+   * - 0x010, 0x014
+     - MAC_LO, MAC_HI
+     - R/W
+     - The block's MAC address, bits 31:0 and 47:32. Byte 0 on the wire is bits 47:40.
+   * - 0x018
+     - IP
+     - R/W
+     - The block's IP address. Byte 0 on the wire is bits 31:24.
+   * - 0x01C
+     - TTL
+     - R/W
+     - Bits 7:0: TTL of sent frames
+   * - 0x020
+     - TICK_DIVIDER
+     - R/W
+     - Bits 15:0: cycles of ``clk`` per timer tick, 0 stops every timer
+   * - 0x024 to 0x03C
+     - RTO_INITIAL, RTO_MAX, RETRY_LIMIT, DELAYED_ACK, PERSIST, HEARTBEAT_IDLE, TIME_WAIT
+     - R/W
+     - Timer settings in ticks, bits 15:0 (RETRY_LIMIT bits 7:0)
+   * - 0x040
+     - INSTR_INDEX
+     - R/W
+     - Bits 9:0: the instrument of the next INSTR_WRITE
+   * - 0x044
+     - INSTR_FLAGS
+     - R/W
+     - Bit 0: enabled. Bits 5:4: session.
+   * - 0x048
+     - INSTR_SECURITY
+     - R/W
+     - Security id
+   * - 0x04C
+     - INSTR_WRITE
+     - W
+     - Writes the staged record. The response waits for the order table and is SLVERR when
+       the write is refused (`Instrument table`_).
+   * - 0x050
+     - SIZE
+     - R
+     - Bits 15:0: ``instruments``. Bits 19:16: ``sessions``.
+   * - 0x060
+     - UNMATCHED_INFO
+     - R
+     - The last answer that matched nothing: bits 7:0 type, bits 9:8 session
+   * - 0x064
+     - UNMATCHED_TOKEN
+     - R
+     - Its token
+   * - 0x080 to 0x0BC
+     - SW_TX_BUFFER
+     - R/W
+     - The software message, 16 words, bytes in stream order with the first byte in bits 7:0
+       of 0x080
+   * - 0x0C0
+     - SW_SEND
+     - W
+     - Bits 1:0: session. Bits 14:8: length in bytes. Queues the message (`Software
+       messages`_).
+   * - 0x0D0
+     - SW_RX_STATUS
+     - R
+     - Bit 0: a message is at the FIFO's head. Bits 9:8: its session. Bits 22:16: its length.
+   * - 0x0D4
+     - SW_RX_DATA
+     - R
+     - The next 32 bits of the head message. A read with no message returns 0 with SLVERR.
+   * - 0x200 to 0x280
+     - Counters
+     - R
+     - `Order-entry counters`_
+   * - 0x400 + 0x80 x s
+     - Session s
+     - 
+     - The session's registers below
+
+Registers of session s, at offsets from 0x400 + 0x80 x s:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Function
+   * - 0x00, 0x04
+     - PEER_MAC_LO, PEER_MAC_HI
+     - R/W
+     - The exchange's MAC address
+   * - 0x08
+     - PEER_IP
+     - R/W
+     - The exchange's IP address
+   * - 0x0C
+     - PORTS
+     - R/W
+     - Bits 15:0: local port. Bits 31:16: peer port.
+   * - 0x10
+     - ISS
+     - R/W
+     - Initial send sequence number, used by CONNECT
+   * - 0x14
+     - MSS
+     - R/W
+     - Bits 15:0: the largest segment the block sends and the MSS option of its SYN
+   * - 0x18
+     - COMMAND
+     - W
+     - 1 CONNECT, 2 CLOSE, 3 ABORT, 4 ORDERS_ON, 5 ORDERS_OFF (`Commands`_)
+   * - 0x1C
+     - STATE
+     - R
+     - Bits 3:0: TCP state (0 CLOSED, 1 SYN_SENT, 2 ESTABLISHED, 3 FIN_WAIT_1, 4 FIN_WAIT_2,
+       5 CLOSING, 6 TIME_WAIT, 7 CLOSE_WAIT, 8 LAST_ACK). Bit 4: ORDERS_ON. Bit 5: sweep
+       running. Bits 11:8: last error (0 none, 1 RESET, 2 RETRIES, 3 SYN_RETRIES, 4 PROTOCOL,
+       5 ABORTED).
+   * - 0x20 to 0x34
+     - SND_UNA, SND_NXT, SND_MAX, RCV_NXT, PEER_WINDOW, RETRANSMISSIONS
+     - R
+     - The session's variables, and its count of retransmitted segments
