@@ -46,10 +46,17 @@ RISK_CHAIN_SOURCES = -f $(RTL_F) $(RISK_ONLY_SOURCES) -f $(MACROS_F) dv/model/tm
   dv/tb/tmq_book_source.sv dv/tb/tmq_order_entry.sv dv/tb/tmq_fill_source.sv dv/tb/tmq_axi_master.sv \
   dv/risk/tb/tmq_risk_props.sv dv/risk/chain/tmq_risk_chain_tb.sv
 
+# Order-entry engine
+OE_RTL_F := rtl/tmq_oe.f
+OE_CONFIG := tmq_oe_config
+OE_CONFIG_TB_TOP := tmq_oe_config_tb
+OE_CONFIG_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_oe_config_counters.sv rtl/tmq_oe_config.sv \
+  dv/unit/tmq_oe_config_tb.sv
+
 # Unit testbenches, each top with its sources; the chain benches run the builder into the engine
 # and the engine through the gate, and the FIFO bench runs the gate's output FIFO at RAM sizes
 UNIT_TOPS := $(RECIP_TB_TOP) $(TOKENS_TB_TOP) $(REPLAY_TB_TOP) $(LEVELS_TB_TOP) $(CHAIN_TB_TOP) \
-  $(RISK_CHAIN_TB_TOP) $(RISK_FIFO_TB_TOP)
+  $(RISK_CHAIN_TB_TOP) $(RISK_FIFO_TB_TOP) $(OE_CONFIG_TB_TOP)
 $(RECIP_TB_TOP)_SOURCES := $(RECIP_SOURCES)
 $(TOKENS_TB_TOP)_SOURCES := $(TOKENS_SOURCES)
 $(REPLAY_TB_TOP)_SOURCES := $(REPLAY_SOURCES)
@@ -57,6 +64,7 @@ $(LEVELS_TB_TOP)_SOURCES := $(LEVELS_SOURCES)
 $(CHAIN_TB_TOP)_SOURCES = $(CHAIN_SOURCES)
 $(RISK_CHAIN_TB_TOP)_SOURCES = $(RISK_CHAIN_SOURCES)
 $(RISK_FIFO_TB_TOP)_SOURCES := $(RISK_FIFO_SOURCES)
+$(OE_CONFIG_TB_TOP)_SOURCES := $(OE_CONFIG_SOURCES)
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -90,13 +98,13 @@ PNR_ALL_UNITS = $(PNR_UNITS) $(PNR_BOOK_UNITS)
 UNIT_RTL_F = $(if $(filter $(PNR_BOOK_UNITS),$(UNIT)),$(BOOK_RTL_F),$(RTL_F))
 -include $(if $(UNIT),syn/$(UNIT).mk)
 
-.PHONY: all lint lint-engine lint-book lint-risk unit test test-engine test-book test-risk elab \
+.PHONY: all lint lint-engine lint-book lint-risk lint-oe unit test test-engine test-book test-risk elab \
   elab-engine elab-book elab-risk synth synth-book synth-risk coverage coverage-engine coverage-book \
   coverage-risk formal mutants pnr pnr-unit gl gl-engine gl-book gl-risk clean
 
 all: lint test elab
 
-lint: lint-engine lint-book lint-risk
+lint: lint-engine lint-book lint-risk lint-oe
 
 lint-engine:
 	@echo "lint: $(TOP)"
@@ -145,6 +153,15 @@ lint-risk:
 	$(VERILATOR_LINT) --top-module $(RISK_FIFO_TB_TOP) $(RISK_FIFO_SOURCES)
 	$(SLANG_LINT) --top $(RISK_FIFO_TB_TOP) $(RISK_FIFO_SOURCES)
 	@echo "lint: 4 gate builds clean"
+
+lint-oe:
+	@echo "lint: $(OE_CONFIG)"
+	$(VERILATOR_LINT) --top-module $(OE_CONFIG) -f $(OE_RTL_F) -f $(MACROS_F)
+	$(SLANG_LINT) --top $(OE_CONFIG) -f $(OE_RTL_F) -f $(MACROS_F)
+	@echo "lint: $(OE_CONFIG_TB_TOP)"
+	$(VERILATOR_LINT) --top-module $(OE_CONFIG_TB_TOP) $(OE_CONFIG_SOURCES)
+	$(SLANG_LINT) --top $(OE_CONFIG_TB_TOP) $(OE_CONFIG_SOURCES)
+	@echo "lint: 2 order-entry builds clean"
 
 # Run one unit testbench and add its closing line to the running sums. A bench that exits with
 # an error or prints no closing line counts one failure more.

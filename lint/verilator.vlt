@@ -22,6 +22,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/tmq_reset_sync.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/tmq_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/tmq_book_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/tmq_risk_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/tmq_oe_pkg.sv"
 
 // The builder's register slave ignores protection and strobes, since every write is a full word
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tmq_book_config.sv" -match "*'s_axi_*prot'*"

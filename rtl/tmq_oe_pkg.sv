@@ -439,4 +439,62 @@ package tmq_oe_pkg;
   localparam int unsigned DROPS = 9;
   localparam int unsigned COUNTERS = COUNT_DROPS + DROPS;
 
+  // Configuration unit
+
+  // Counter steps are amounts, since the byte counters add a whole frame in one cycle
+  localparam int unsigned COUNT_STEP_W = 16;
+
+  // Status of one session, session unit to configuration
+  typedef struct packed {
+    tcp_state_e           state;
+    logic                 orders_on;
+    logic                 sweep_running;
+    session_error_e       last_error;
+    logic [SEQ_W-1:0]     snd_una;
+    logic [SEQ_W-1:0]     snd_nxt;
+    logic [SEQ_W-1:0]     snd_max;
+    logic [SEQ_W-1:0]     rcv_nxt;
+    logic [WINDOW_W-1:0]  peer_window;
+    logic [COUNTER_W-1:0] retransmissions;
+    // One cycle, sets the session's interrupt cause
+    logic                 alert;
+  } session_status_t;
+
+  // An answer that matched nothing, orders to configuration
+  typedef struct packed {
+    logic                 valid;
+    logic [SESSION_W-1:0] session;
+    logic [7:0]           msg_type;
+    token_t               token;
+  } unmatched_t;
+
+  // Register fields
+  localparam int unsigned INSTR_FLAGS_ENABLED = 0;
+  localparam int unsigned INSTR_FLAGS_SESSION = 4;
+  localparam int unsigned SIZE_INSTRUMENTS = 0;
+  localparam int unsigned SIZE_SESSIONS = 16;
+  localparam int unsigned UNMATCHED_TYPE = 0;
+  localparam int unsigned UNMATCHED_SESSION = 8;
+  localparam int unsigned SW_SEND_SESSION = 0;
+  localparam int unsigned SW_SEND_LENGTH = 8;
+  localparam int unsigned SW_RX_VALID = 0;
+  localparam int unsigned SW_RX_SESSION = 8;
+  localparam int unsigned SW_RX_LENGTH = 16;
+  localparam int unsigned PORTS_LOCAL = 0;
+  localparam int unsigned PORTS_PEER = 16;
+  localparam int unsigned STATE_TCP = 0;
+  localparam int unsigned STATE_ORDERS_ON = 4;
+  localparam int unsigned STATE_SWEEP = 5;
+  localparam int unsigned STATE_ERROR = 8;
+  localparam int unsigned SW_BUFFER_WORDS = MSG_MAX_BYTES / 4;
+
+  // Decoder
+
+  // A received header with a bad length, decoder to configuration
+  typedef struct packed {
+    logic [SESSION_W-1:0] session;
+    logic [7:0]           msg_type;
+    logic [15:0]          length;
+  } decode_error_t;
+
 endpackage

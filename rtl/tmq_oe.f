@@ -1,0 +1,8 @@
+// Order-entry engine RTL in compile order
+rtl/tmq_oe_pkg.sv
+rtl/tmq_ram_pkg.sv
+rtl/tmq_ram_1r1w.sv
+rtl/tmq_ram_1rw.sv
+rtl/tmq_reset_sync.sv
+rtl/tmq_oe_config_counters.sv
+rtl/tmq_oe_config.sv
