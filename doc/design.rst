@@ -2386,3 +2386,101 @@ into the request ready), +733.1 ps for the output and +829.2 ps for the configur
 state unit's forwarding compare used to share the write address register with the macros and
 missed the clock by 375 ps before repair, so it now compares against a copy of the committed
 instrument that only commits load.
+
+Order-entry engine
+------------------
+
+Order-entry configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The configuration unit (``tmq_oe_config``) holds the engine's registers, checks every write that
+can be refused, and passes accepted commands, instrument writes and software SENDs to the units
+that carry them out. Its 33 event counters sit in a submodule (``tmq_oe_config_counters``).
+Every register resets to 0, so after reset the verdict port and speculation are off and the tick
+divider is 0, which stops the timer tick.
+
+A write is taken one cycle after its address and data are both valid, and it is checked in that
+cycle against the inputs of that cycle. Its response follows in the next cycle, except for
+INSTR_WRITE, whose response waits for the orders unit's outcome. The port takes the next write
+only after the response has been accepted, so the staging registers and the software message
+buffer hold still while an instrument write or a SEND is outstanding. A read samples its live
+inputs (STATUS, IRQ_STATUS, the software receive head and the session status) in the address
+handshake cycle and returns the data two cycles later, with the full read multiplexer in the
+cycle between.
+
+.. list-table:: Configuration unit ports besides the AXI4-Lite slave
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Port
+     - Dir
+     - Function
+   * - ``global_cfg_o``
+     - out
+     - Global settings (``global_cfg_t``), straight from the registers
+   * - ``session_cfg_o``
+     - out
+     - Settings of each session (``session_cfg_t``), 0 for a session beyond the count
+   * - ``init_done_i``
+     - in
+     - The reset sweep has ended
+   * - ``verdict_wait_i``
+     - in
+     - A request waits for its verdict, or one is taken in this cycle with the port enabled
+   * - ``command_valid_o``, ``command_session_o``, ``command_o``
+     - out
+     - One-cycle session command (``command_e``), already checked against the state
+   * - ``session_status_i``
+     - in
+     - Status of each session (``session_status_t``), with a one-cycle ``alert``
+   * - ``instrument_valid_o``, ``instrument_ready_i``, ``instrument_o``
+     - out, in, out
+     - Instrument write (``instrument_write_t``), held until ready
+   * - ``instrument_done_i``, ``instrument_refused_i``
+     - in
+     - One-cycle outcome of the taken instrument write, in or after its handshake cycle
+   * - ``unmatched_i``
+     - in
+     - An unmatched answer (``unmatched_t``), latched for software
+   * - ``sw_send_valid_o``, ``sw_send_ready_i``, ``sw_send_session_o``, ``sw_send_length_o``
+     - out, in, out, out
+     - Software SEND, held until ready
+   * - ``sw_message_o``
+     - out
+     - The message buffer as eight 64-bit words in stream order
+   * - ``sw_send_done_i``
+     - in
+     - The SEND's message was committed, or dropped at loss of its session
+   * - ``sw_rx_valid_i``, ``sw_rx_session_i``, ``sw_rx_length_i``, ``sw_rx_data_i``
+     - in
+     - Head of the decoder's software receive FIFO, one 32-bit word at a time
+   * - ``sw_rx_pop_o``
+     - out
+     - Removes the head word, one cycle after a SW_RX_DATA read that found a message
+   * - ``count_step_i``
+     - in
+     - Amount to add to each counter in this cycle, 16 bits each
+   * - ``irq_o``
+     - out
+     - Interrupt, a level
+
+A session command is issued in the cycle that its write is checked, and the session unit must
+take it in that cycle. No segment can then change the session's state between the check and
+the command. The session unit decides the order of a command and a segment that arrive in the
+same cycle.
+
+``verdict_wait_i`` must also be high in the cycle that a request is taken with the verdict port
+enabled. Otherwise a write that turns the port off in that cycle would pass its check and leave
+the new request waiting for a verdict that never comes.
+
+The counters add their steps one cycle late, because the steps are registered before the
+32-bit adders. A counter clear therefore drops the steps of the write's own cycle and the cycle
+before it. Every interrupt cause except the software receive level is sticky. The verdict
+mismatch and protocol error causes are raised by nonzero steps of their counters, and a cause
+that is raised in the cycle of its clear stays set.
+
+The unit testbench (``tmq_oe_config_tb``, run by ``make unit``) drives the unit directly with
+models of the neighbouring units. It checks the reset values, every refusal of the register
+table, the command table in seven states, instrument writes with both outcomes, software sends
+and receives, the interrupt causes and the counters, with 205 checks. Lint (``make lint-oe``)
+covers the unit and its testbench. The unit has not yet been synthesized or timed on its own.
