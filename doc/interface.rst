@@ -4001,7 +4001,7 @@ does not allow is refused with SLVERR and does nothing.
      - ESTABLISHED
      - Orders may be queued on the session
    * - ORDERS_OFF
-     - every state
+     - ESTABLISHED (elsewhere orders are already off)
      - ORDERS_ON is cleared, and the session's queued order messages are removed and answered
        SESSION_DOWN (`Send queues and segments`_)
 
@@ -4255,7 +4255,8 @@ ends no later than cycle ``instruments`` + 16 after the release, when STATUS bit
 * While ``rst_ni`` is low and until the sweep has ended, ``req_ready_o`` and ``verdict_ready_o``
   are low, ``ack_valid_o``, ``fill_valid_o`` and ``mac_tx_valid_o`` are low, and every received
   frame is dropped without being counted.
-* The AXI slave answers from cycle 2 after the release. Reads return normally during the sweep.
+* The AXI slave answers from cycle 3 after the release, once the synchronized reset has ended.
+  Reads return normally during the sweep.
   An instrument write or a session command during the sweep gets SLVERR and does nothing.
   Other registers can be written.
 * Every session is CLOSED with its sweep ended, every register is 0, and every counter is 0.
@@ -4409,156 +4410,126 @@ Order-entry limits
 Order-entry registers
 ~~~~~~~~~~~~~~~~~~~~~
 
-The AXI4-Lite slave runs on ``clk`` with 32-bit data and a 12-bit byte address, with the
-handshake rules of the gate's slave: one write and one read at a time, the write's address and
-data accepted together, strobes and protection ignored. Registers:
+The configuration port is an AXI4-Lite slave on ``clk`` with 32-bit data and a 12-bit byte
+address. It takes one write and one read at a time, and every access is a whole word (strobes,
+protection and address bits 1:0 are ignored). The port opens one cycle after reset ends. Every
+register resets to 0, so after reset nothing is enabled and every timer setting is 0. A read
+returns OKAY unless the table says otherwise, and a write to a read-only register or to an
+undefined address is ignored with OKAY. Undefined addresses read 0 with OKAY.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 12 22 8 58
+Global registers
+^^^^^^^^^^^^^^^^
 
-   * - Address
-     - Name
-     - Access
-     - Function
-   * - 0x000
-     - CONTROL
-     - R/W
-     - Bit 0: verdict port enable. Bit 1: speculation enable. Bit 2: write 1 to clear the
-       counters, reads 0.
-   * - 0x004
-     - STATUS
-     - R
-     - Bit 0: initialization done. Bit 1: a software message waits in the receive FIFO.
-       Bit 2: SW_SEND busy. Bit 3: a request waits for its verdict.
-   * - 0x008
-     - IRQ_STATUS
-     - R/W1C
-     - Bits 3:0: session events. Bit 4: software receive FIFO not empty (a level, not
-       cleared by a write). Bit 5: unmatched answer. Bit 6: verdict mismatch. Bit 7: protocol
-       error.
-   * - 0x00C
-     - IRQ_ENABLE
-     - R/W
-     - One enable per bit of IRQ_STATUS
-   * - 0x010, 0x014
-     - MAC_LO, MAC_HI
-     - R/W
-     - The block's MAC address, bits 31:0 and 47:32. Byte 0 on the wire is bits 47:40.
-   * - 0x018
-     - IP
-     - R/W
-     - The block's IP address. Byte 0 on the wire is bits 31:24.
-   * - 0x01C
-     - TTL
-     - R/W
-     - Bits 7:0: TTL of sent frames
-   * - 0x020
-     - TICK_DIVIDER
-     - R/W
-     - Bits 15:0: cycles of ``clk`` per timer tick, 0 stops every timer
-   * - 0x024 to 0x03C
-     - RTO_INITIAL, RTO_MAX, RETRY_LIMIT, DELAYED_ACK, PERSIST, HEARTBEAT_IDLE, TIME_WAIT
-     - R/W
-     - Timer settings in ticks, bits 15:0 (RETRY_LIMIT bits 7:0)
-   * - 0x040
-     - INSTR_INDEX
-     - R/W
-     - Bits 9:0: the instrument of the next INSTR_WRITE
-   * - 0x044
-     - INSTR_FLAGS
-     - R/W
-     - Bit 0: enabled. Bits 5:4: session.
-   * - 0x048
-     - INSTR_SECURITY
-     - R/W
-     - Security id
-   * - 0x04C
-     - INSTR_WRITE
-     - W
-     - Writes the staged record. The response waits for the order table and is SLVERR when
-       the write is refused (`Instrument table`_).
-   * - 0x050
-     - SIZE
-     - R
-     - Bits 15:0: ``instruments``. Bits 19:16: ``sessions``.
-   * - 0x060
-     - UNMATCHED_INFO
-     - R
-     - The last answer that matched nothing: bits 7:0 type, bits 9:8 session
-   * - 0x064
-     - UNMATCHED_TOKEN
-     - R
-     - Its token
-   * - 0x080 to 0x0BC
-     - SW_TX_BUFFER
-     - R/W
-     - The software message, 16 words, bytes in stream order with the first byte in bits 7:0
-       of 0x080
-   * - 0x0C0
-     - SW_SEND
-     - W
-     - Bits 1:0: session. Bits 14:8: length in bytes. Queues the message (`Software
-       messages`_).
-   * - 0x0D0
-     - SW_RX_STATUS
-     - R
-     - Bit 0: a message is at the FIFO's head. Bits 9:8: its session. Bits 22:16: its length.
-   * - 0x0D4
-     - SW_RX_DATA
-     - R
-     - The next 32 bits of the head message. A read with no message returns 0 with SLVERR.
-   * - 0x200 to 0x280
-     - Counters
-     - R
-     - `Order-entry counters`_
-   * - 0x400 + 0x80 x s
-     - Session s
-     - 
-     - The session's registers below
+=======  ===============  ======  =====  ==============================================================
+Address  Name             Access  Reset  Function
+=======  ===============  ======  =====  ==============================================================
+0x000    CONTROL          RW      0      Bit 0 enables the verdict port, bit 1 enables speculation.
+                                         Writing 1 to bit 2 clears every counter (bit 2 reads 0).
+0x004    STATUS           RO      0      Bit 0 reset sweep ended (init done), bit 1 a software receive
+                                         message waits, bit 2 a software SEND is busy, bit 3 a request
+                                         waits for its verdict.
+0x008    IRQ_STATUS       RW1C    0      Bits 3:0 session s event, bit 4 software receive FIFO not
+                                         empty (a level, not cleared by a write), bit 5 unmatched
+                                         answer, bit 6 verdict mismatch, bit 7 protocol error. Writing
+                                         1 clears a sticky bit. A cause raised in the cycle of its
+                                         clear stays set.
+0x00C    IRQ_ENABLE       RW      0      Bits 7:0 enable the causes. ``irq_o`` is the OR of the enabled
+                                         causes, a level, one cycle after the cause.
+0x010    MAC_LO           RW      0      Bits 31:0 of the block's MAC address.
+0x014    MAC_HI           RW      0      Bits 15:0 hold bits 47:32 of the MAC address.
+0x018    IP               RW      0      The block's IPv4 address.
+0x01C    TTL              RW      0      Bits 7:0, the IP time to live.
+0x020    TICK_DIVIDER     RW      0      Bits 15:0. N gives one timer tick every N clock cycles. 0
+                                         stops the tick, so no timer advances.
+0x024    RTO_INITIAL      RW      0      Bits 15:0, first retransmission timeout in ticks.
+0x028    RTO_MAX          RW      0      Bits 15:0, largest retransmission timeout in ticks.
+0x02C    RETRY_LIMIT      RW      0      Bits 7:0, retransmission and SYN retries before the session
+                                         is aborted.
+0x030    DELAYED_ACK      RW      0      Bits 15:0, delayed-ACK time in ticks.
+0x034    PERSIST          RW      0      Bits 15:0, persist (window probe) time in ticks.
+0x038    HEARTBEAT_IDLE   RW      0      Bits 15:0, idle time in ticks before a HEARTBEAT.
+0x03C    TIME_WAIT        RW      0      Bits 15:0, TIME_WAIT duration in ticks.
+0x040    INSTR_INDEX      RW      0      Bits 9:0, instrument of the staged record.
+0x044    INSTR_FLAGS      RW      0      Bit 0 enabled, bits 5:4 session of the staged record.
+0x048    INSTR_SECURITY   RW      0      Security id of the staged record.
+0x04C    INSTR_WRITE      WO      0      Any write writes the staged record into the instrument table.
+                                         The response waits for the orders unit: OKAY when written,
+                                         SLVERR when refused. Reads 0.
+0x050    SIZE             RO      --     Bits 15:0 instruments, bits 23:16 sessions of the build.
+0x060    UNMATCHED_INFO   RO      0      Newest unmatched answer: bits 7:0 message type, bits 9:8
+                                         session.
+0x064    UNMATCHED_TOKEN  RO      0      Token of the newest unmatched answer.
+0x080    SW_TX_BUFFER     RW      0      16 words (0x080 to 0x0BC), the software message in stream
+                                         order, message byte 0 in bits 7:0 of the first word.
+0x0C0    SW_SEND          RW      0      Write: bits 1:0 session, bits 14:8 length in bytes. Sends the
+                                         first length bytes of the buffer as one message on that
+                                         session. Reads the last accepted SEND.
+0x0D0    SW_RX_STATUS     RO      0      Bit 0 a message is at the head of the software receive FIFO,
+                                         bits 9:8 its session, bits 22:16 its length in bytes (0 when
+                                         bit 0 is 0).
+0x0D4    SW_RX_DATA       RO      0      Each read returns and removes the next 32-bit word of the head
+                                         message, in stream order. Read length / 4 times. With no
+                                         message it returns 0 with SLVERR.
+0x200    COUNTERS         RO      0      33 counters of 32 bits at 0x200 + 4 i, in the package's
+                                         order, wrapping, cleared by CONTROL bit 2.
+=======  ===============  ======  =====  ==============================================================
 
-Registers of session s, at offsets from 0x400 + 0x80 x s:
+Session registers
+^^^^^^^^^^^^^^^^^
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 22 8 60
+Session s has its block at 0x400 + 0x80 s, for s from 0 to 3. A block with s at or above the
+configured session count reads 0 everywhere, and every write to it gets SLVERR.
 
-   * - Offset
-     - Name
-     - Access
-     - Function
-   * - 0x00, 0x04
-     - PEER_MAC_LO, PEER_MAC_HI
-     - R/W
-     - The exchange's MAC address
-   * - 0x08
-     - PEER_IP
-     - R/W
-     - The exchange's IP address
-   * - 0x0C
-     - PORTS
-     - R/W
-     - Bits 15:0: local port. Bits 31:16: peer port.
-   * - 0x10
-     - ISS
-     - R/W
-     - Initial send sequence number, used by CONNECT
-   * - 0x14
-     - MSS
-     - R/W
-     - Bits 15:0: the largest segment the block sends and the MSS option of its SYN
-   * - 0x18
-     - COMMAND
-     - W
-     - 1 CONNECT, 2 CLOSE, 3 ABORT, 4 ORDERS_ON, 5 ORDERS_OFF (`Commands`_)
-   * - 0x1C
-     - STATE
-     - R
-     - Bits 3:0: TCP state (0 CLOSED, 1 SYN_SENT, 2 ESTABLISHED, 3 FIN_WAIT_1, 4 FIN_WAIT_2,
-       5 CLOSING, 6 TIME_WAIT, 7 CLOSE_WAIT, 8 LAST_ACK). Bit 4: ORDERS_ON. Bit 5: sweep
-       running. Bits 11:8: last error (0 none, 1 RESET, 2 RETRIES, 3 SYN_RETRIES, 4 PROTOCOL,
-       5 ABORTED).
-   * - 0x20 to 0x34
-     - SND_UNA, SND_NXT, SND_MAX, RCV_NXT, PEER_WINDOW, RETRANSMISSIONS
-     - R
-     - The session's variables, and its count of retransmitted segments
+======  ===============  ======  =====  ===============================================================
+Offset  Name             Access  Reset  Function
+======  ===============  ======  =====  ===============================================================
+0x00    PEER_MAC_LO      RW      0      Bits 31:0 of the peer's MAC address.
+0x04    PEER_MAC_HI      RW      0      Bits 15:0 hold bits 47:32 of the peer's MAC address.
+0x08    PEER_IP          RW      0      The peer's IPv4 address.
+0x0C    PORTS            RW      0      Bits 15:0 local port, bits 31:16 peer port.
+0x10    ISS              RW      0      Initial send sequence number of the next CONNECT.
+0x14    MSS              RW      0      Bits 15:0, the MSS limit.
+0x18    COMMAND          WO      0      1 CONNECT, 2 CLOSE, 3 ABORT, 4 ORDERS_ON, 5 ORDERS_OFF. Reads 0.
+0x1C    STATE            RO      0      Bits 3:0 TCP state, bit 4 orders on, bit 5 sweep running,
+                                        bits 11:8 last error.
+0x20    SND_UNA          RO      0      Oldest unacknowledged sequence number.
+0x24    SND_NXT          RO      0      Next sequence number to send.
+0x28    SND_MAX          RO      0      End of committed data.
+0x2C    RCV_NXT          RO      0      Next sequence number expected.
+0x30    PEER_WINDOW      RO      0      Bits 15:0, the peer's advertised window.
+0x34    RETRANSMISSIONS  RO      0      Retransmitted segments of the session.
+======  ===============  ======  =====  ===============================================================
+
+TCP states are 0 CLOSED, 1 SYN_SENT, 2 ESTABLISHED, 3 FIN_WAIT_1, 4 FIN_WAIT_2, 5 CLOSING,
+6 TIME_WAIT, 7 CLOSE_WAIT and 8 LAST_ACK. Last errors are 0 none, 1 reset by the peer, 2
+retransmission retries, 3 SYN retries, 4 protocol error and 5 aborted.
+
+Refused writes
+^^^^^^^^^^^^^^
+
+The writes below get SLVERR and change nothing. Each condition is checked in the cycle that the
+write is taken.
+
+==================================  ==============================================================
+Write                               Refused when
+==================================  ==============================================================
+CONTROL                             bit 0 differs from the verdict port enable while a request
+                                    waits for its verdict (STATUS bit 3); the counters are then
+                                    not cleared either
+MAC_LO, MAC_HI, IP                  any session is not CLOSED
+INSTR_WRITE                         the reset sweep has not ended, INSTR_INDEX is at or above the
+                                    instrument count, the INSTR_FLAGS session is at or above the
+                                    session count, or the orders unit refuses the write (either
+                                    side of the instrument live or in flight and the write changes
+                                    more than the enabled bit)
+SW_TX_BUFFER                        a SEND is busy
+SW_SEND                             the reset sweep has not ended, a SEND is busy, the length is
+                                    not a multiple of 8 from 8 to 64, the session is at or above
+                                    the session count, or the session is not ESTABLISHED
+session PEER_MAC, PEER_IP, PORTS,   the session is not CLOSED
+ISS, MSS
+COMMAND                             the reset sweep has not ended, the value is not 1 to 5 (bits
+                                    31:3 included), or the session's state does not allow it
+                                    (`Commands`_)
+any register of a session block     the session is at or above the session count
+==================================  ==============================================================
