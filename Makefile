@@ -92,10 +92,17 @@ include tools/pnr.mk
 # Units laid out by make pnr, one at a time, each as its own top
 PNR_UNITS ?= tmq_recip tmq_fairvalue tmq_constraint tmq_inventory tmq_ingress tmq_config tmq_decision
 PNR_BOOK_UNITS ?= tmq_book_intake tmq_book_publish tmq_book_config tmq_book_orders tmq_book_levels
-PNR_ALL_UNITS = $(PNR_UNITS) $(PNR_BOOK_UNITS)
+PNR_RISK_UNITS ?= tmq_risk_intake tmq_risk_limits tmq_risk_state tmq_risk_output tmq_risk_config
+
+# Blocks that make pnr lays out, for example BLOCK=risk
+BLOCK ?= engine book risk
+PNR_BLOCK_engine = $(PNR_UNITS)
+PNR_BLOCK_book = $(PNR_BOOK_UNITS)
+PNR_BLOCK_risk = $(PNR_RISK_UNITS)
+PNR_ALL_UNITS = $(foreach block,$(BLOCK),$(PNR_BLOCK_$(block)))
 
 # Read each unit from the file list of its own block
-UNIT_RTL_F = $(if $(filter $(PNR_BOOK_UNITS),$(UNIT)),$(BOOK_RTL_F),$(RTL_F))
+UNIT_RTL_F = $(if $(filter tmq_book_%,$(UNIT)),$(BOOK_RTL_F),$(if $(filter tmq_risk_%,$(UNIT)),$(RISK_RTL_F),$(RTL_F)))
 -include $(if $(UNIT),syn/$(UNIT).mk)
 
 .PHONY: all lint lint-engine lint-book lint-risk lint-oe unit test test-engine test-book test-risk elab \
@@ -267,6 +274,9 @@ synth-risk:
 
 # Lay out every unit, then judge all reports together, so one failing unit does not hide the rest
 pnr:
+	@for block in $(BLOCK); do \
+	  case $$block in engine|book|risk) ;; *) echo "pnr: unknown block $$block, use engine, book or risk"; exit 1;; esac; \
+	done
 	@for unit in $(PNR_ALL_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || echo "pnr: $$unit stopped early"; \
 	done

@@ -9,10 +9,10 @@ export PLATFORM = asap7
 
 TMQ_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# File list of the block that holds the top, the engine or the order-book builder.
-# Expand the lists once, because every step of the flow evaluates each exported
-# variable again, and the shell calls then cost about half a minute a step.
-TMQ_RTL_F ?= $(if $(filter tmq_book_%,$(TMQ_UNIT)),rtl/tmq_book.f,rtl/tmq.f)
+# File list of the block that holds the top: the engine, the order-book builder or
+# the risk gate. Expand the lists once, because every step of the flow evaluates each
+# exported variable again, and the shell calls then cost about half a minute a step.
+TMQ_RTL_F ?= $(if $(filter tmq_book_%,$(TMQ_UNIT)),rtl/tmq_book.f,$(if $(filter tmq_risk_%,$(TMQ_UNIT)),rtl/tmq_risk.f,rtl/tmq.f))
 export VERILOG_FILES := $(addprefix $(TMQ_HOME)/,$(shell grep -v '^//' $(TMQ_HOME)/$(TMQ_RTL_F)))
 export SDC_FILE = $(TMQ_HOME)/syn/tmq.sdc
 export SYNTH_HDL_FRONTEND = slang
