@@ -5,10 +5,18 @@ import re
 import sys
 from pathlib import Path
 
+# The reader of the equivalence report sits with the checker's job file
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "tools" / "equiv"))
+import report as equiv_report  # noqa: E402
+
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 PATH_ROW = re.compile(r"^(\S+) \((.+?)\)\s+(\S+) \((.+?)\)\s+(-?\d+(?:\.\d+)?)$")
 DRC_LINES = re.compile(r"^(violation type:|\s*srcs:|\s*bbox = |\s*congestion information:|\s*$)")
+PORT_LINE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+);$")
+DELAY_LINE = re.compile(r"^set_(input|output)_delay \S+ -clock \[get_clocks \{\w+\}\] (-min|-max) -add_delay "
+                        r"\[get_ports \{([^{}]+)\}\]$")
+CLOCK_LINE = re.compile(r"^create_clock .*\[get_ports \{([^{}]+)\}\]$")
 
 
 class ReportError(Exception):
@@ -67,12 +75,84 @@ def count_drc(path):
     return count
 
 
+def read_ports(path, unit):
+    ports = {}
+    in_unit = False
+    for line in read_lines(path):
+        module = re.match(r"^module (\w+)", line)
+        if module:
+            in_unit = module.group(1) == unit
+        match = PORT_LINE.match(line) if in_unit else None
+        if match:
+            direction, high, low, name = match.groups()
+            if high is None:
+                ports[name] = direction
+            else:
+                for bit in range(min(int(high), int(low)), max(int(high), int(low)) + 1):
+                    ports[f"{name}[{bit}]"] = direction
+    if not ports:
+        raise ReportError(f"no ports of {unit} in {path}")
+    return ports
+
+
+# Count the ports, clocks aside, that lack a minimum or a maximum delay of their direction.
+# The constraints writer folds equal minimum and maximum delays into one line, which
+# counts as missing both.
+def count_undelayed_ports(netlist, constraints, unit):
+    ports = read_ports(netlist, unit)
+    clocks = set()
+    delays = set()
+    for line in read_lines(constraints):
+        clock = CLOCK_LINE.match(line)
+        if clock:
+            clocks.update(clock.group(1).split())
+        elif line.startswith(("set_input_delay", "set_output_delay")):
+            match = DELAY_LINE.match(line)
+            if not match:
+                unparsed(constraints, line)
+            for port in match.group(3).split():
+                delays.add((port, match.group(1), match.group(2)))
+    if not clocks:
+        raise ReportError(f"no clock in {constraints}")
+    return sum(1 for port, direction in ports.items() if port not in clocks and not all(
+        (port, direction, bound) in delays for bound in ("-min", "-max")))
+
+
 def read_verdict(path):
     lines = read_lines(path)
     match = re.fullmatch(r"exit (\d+)", lines[0]) if len(lines) == 1 else None
     if not match:
         unparsed(path, "\n".join(lines))
     return int(match.group(1))
+
+
+# Read the exit code of the run and the figures of its report, which must agree
+def read_equivalence(equiv_dir):
+    exit_code = read_verdict(equiv_dir / "verdict.txt")
+    try:
+        report = equiv_report.read(equiv_dir)
+    except equiv_report.ReportError as error:
+        raise ReportError(str(error)) from error
+    report["run_exit"] = exit_code
+    return report
+
+
+def equivalence_misses(equiv, unit):
+    misses = []
+    if equiv["run_exit"]:
+        misses.append(f"equivalence exit {equiv['run_exit']}")
+    if equiv["exit"] != equiv["run_exit"]:
+        misses.append(f"equivalence report gives exit {equiv['exit']}, the run {equiv['run_exit']}")
+    if not equiv["equal"]:
+        misses.append(f"equivalence verdict {equiv['verdict']}: {equiv['why'] or 'no reason given'}")
+    if equiv["differences"]:
+        misses.append(f"{equiv['differences']} equivalence differences")
+    if not equiv["compared"] or equiv["compared"] != equiv["comparable"]:
+        misses.append(f"equivalence compared {equiv['compared']} of {equiv['comparable']} points")
+    for role in ("golden", "candidate"):
+        if equiv[f"{role}_top"] != unit:
+            misses.append(f"equivalence {role} is {equiv[f'{role}_top']}, not {unit}")
+    return misses
 
 
 def read_seconds(unit_dir):
@@ -85,11 +165,13 @@ def read_seconds(unit_dir):
 def check_unit(pnr_dir, unit):
     unit_dir = pnr_dir / unit
     reports = unit_dir / "flow" / "reports" / "asap7" / unit / "base"
+    results = unit_dir / "flow" / "results" / "asap7" / unit / "base"
     summary = read_summary(reports / "6_corners.rpt")
     drc = count_drc(reports / "5_route_drc.rpt")
+    undelayed = count_undelayed_ports(results / "6_final.v", results / "6_final.sdc", unit)
     paths = {(check, corner): read_worst_path(reports / f"6_{check}_{corner}.rpt")
              for check in CHECKS for corner in CORNERS}
-    verdict = read_verdict(unit_dir / "equiv" / "verdict.txt")
+    equiv = read_equivalence(unit_dir / "equiv")
     seconds = read_seconds(unit_dir)
 
     misses = []
@@ -97,17 +179,19 @@ def check_unit(pnr_dir, unit):
         misses.append(f"{summary['unrouted']} unrouted nets")
     if drc:
         misses.append(f"{drc} router DRC violations")
+    if undelayed:
+        misses.append(f"{undelayed} ports without separate minimum and maximum delays")
     for (check, corner), (slack, start, end) in paths.items():
         if slack < 0:
             misses.append(f"{check} at {corner} {slack:.2f} ps from {start} to {end}")
-    if verdict:
-        misses.append(f"equivalence exit {verdict}")
+    misses += equivalence_misses(equiv, unit)
 
     slacks = " ".join(f"{check} {corner} {paths[(check, corner)][0]:.2f}"
                       for corner in CORNERS for check in CHECKS)
     print(f"pnr_check: {unit}: {summary['cells']} cells, {summary['area']:.1f} um2, "
-          f"{summary['unrouted']} unrouted, {drc} DRC, {slacks} ps, "
-          f"equivalence exit {verdict}, {seconds} s")
+          f"{summary['unrouted']} unrouted, {drc} DRC, {undelayed} ports without delays, {slacks} ps, "
+          f"{'equivalent' if equiv['equal'] else 'not equivalent'} at exit {equiv['run_exit']} "
+          f"({equiv['compared']} of {equiv['comparable']} points), {seconds} s")
     return misses
 
 
