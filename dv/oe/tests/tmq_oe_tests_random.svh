@@ -1,0 +1,71 @@
+// Random traffic on fixed seeds
+
+  // Four sessions, every instrument, random verdicts and back-pressure on every output
+  task automatic random_run(input int unsigned total, input bit verdicts, input bit speculation,
+                            input int unsigned ready_permille);
+    bring_up(4, int'(SIZES.instruments));
+    exchange.execute_percent = 20;
+    exchange.partial_percent = 50;
+    exchange.reject_percent = 5;
+    exchange.unknown_percent = 3;
+    if (verdicts) begin
+      set_control(1'b1, speculation);
+      verdicts_auto = 1'b1;
+      verdict_pass_permille = 850;
+      verdict_delay_min = 1;
+      verdict_delay_max = 40;
+      verdict_late_permille = 50;
+      verdict_mismatch_permille = 10;
+    end
+    u_ack_sink.set_random(ready_permille);
+    u_fill_sink.set_random(ready_permille);
+    u_tx.set_random(ready_permille);
+    note($sformatf("%0d random requests, verdicts %0b, speculation %0b, ready %0d per mille", total,
+                   verdicts, speculation, ready_permille));
+    random_traffic(total, int'(SIZES.instruments), 4);
+    exchange.execute_percent = 0;
+    exchange.reject_percent = 0;
+    exchange.unknown_percent = 0;
+  endtask
+
+  task automatic test_random_plain();
+    random_run(2000, 1'b0, 1'b0, 1000);
+  endtask
+  `OE_TEST("oe_random_plain", test_random_plain)
+
+  task automatic test_random_verdicts();
+    random_run(2000, 1'b1, 1'b1, 800);
+  endtask
+  `OE_TEST("oe_random_verdicts", test_random_verdicts)
+
+  task automatic test_random_firm();
+    random_run(2000, 1'b1, 1'b0, 800);
+  endtask
+  `OE_TEST("oe_random_firm", test_random_firm)
+
+  // Requests that break the one-a-side rule on a few instruments, to meet IN_FLIGHT and LIVE
+  task automatic test_random_rule_breaking();
+    bring_up(2, 8);
+    one_per_side = 1'b0;
+    set_control(1'b1, 1'b1);
+    verdicts_auto = 1'b1;
+    verdict_delay_min = 1;
+    verdict_delay_max = 30;
+    note("bursts on one side at a time while the exchange answers late");
+    exchange.answer_delay = 200;
+    for (int burst = 0; burst < 20; burst++) begin
+      int instrument;
+      int side;
+      instrument = $urandom_range(0, 7);
+      side = $urandom_range(0, 1);
+      wait_slot(2 * instrument + side);
+      for (int n = 0; n < 3; n++) begin
+        push_request(model.live(2 * instrument + side) ? KIND_REPLACE : KIND_NEW, instrument, side);
+      end
+      u_source.drain();
+    end
+    exchange.answer_delay = 0;
+    settle();
+    one_per_side = 1'b1;
+  endtask
+  `OE_TEST("oe_random_rule_breaking", test_random_rule_breaking)
