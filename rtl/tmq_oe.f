@@ -6,3 +6,6 @@ rtl/tmq_ram_1rw.sv
 rtl/tmq_reset_sync.sv
 rtl/tmq_oe_config_counters.sv
 rtl/tmq_oe_config.sv
+rtl/tmq_oe_buffers.sv
+rtl/tmq_oe_decode_fifo.sv
+rtl/tmq_oe_decode.sv
