@@ -52,11 +52,16 @@ OE_CONFIG := tmq_oe_config
 OE_CONFIG_TB_TOP := tmq_oe_config_tb
 OE_CONFIG_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_oe_config_counters.sv rtl/tmq_oe_config.sv \
   dv/unit/tmq_oe_config_tb.sv
+OE_DECODE := tmq_oe_decode
+OE_BUFFERS := tmq_oe_buffers
+OE_DECODE_TB_TOP := tmq_oe_decode_tb
+OE_DECODE_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_ram_pkg.sv rtl/tmq_ram_1r1w.sv -f $(MACROS_F) \
+  rtl/tmq_oe_buffers.sv rtl/tmq_oe_decode_fifo.sv rtl/tmq_oe_decode.sv dv/unit/tmq_oe_decode_tb.sv
 
 # Unit testbenches, each top with its sources; the chain benches run the builder into the engine
 # and the engine through the gate, and the FIFO bench runs the gate's output FIFO at RAM sizes
 UNIT_TOPS := $(RECIP_TB_TOP) $(TOKENS_TB_TOP) $(REPLAY_TB_TOP) $(LEVELS_TB_TOP) $(CHAIN_TB_TOP) \
-  $(RISK_CHAIN_TB_TOP) $(RISK_FIFO_TB_TOP) $(OE_CONFIG_TB_TOP)
+  $(RISK_CHAIN_TB_TOP) $(RISK_FIFO_TB_TOP) $(OE_CONFIG_TB_TOP) $(OE_DECODE_TB_TOP)
 $(RECIP_TB_TOP)_SOURCES := $(RECIP_SOURCES)
 $(TOKENS_TB_TOP)_SOURCES := $(TOKENS_SOURCES)
 $(REPLAY_TB_TOP)_SOURCES := $(REPLAY_SOURCES)
@@ -65,6 +70,7 @@ $(CHAIN_TB_TOP)_SOURCES = $(CHAIN_SOURCES)
 $(RISK_CHAIN_TB_TOP)_SOURCES = $(RISK_CHAIN_SOURCES)
 $(RISK_FIFO_TB_TOP)_SOURCES := $(RISK_FIFO_SOURCES)
 $(OE_CONFIG_TB_TOP)_SOURCES := $(OE_CONFIG_SOURCES)
+$(OE_DECODE_TB_TOP)_SOURCES := $(OE_DECODE_SOURCES)
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -168,7 +174,16 @@ lint-oe:
 	@echo "lint: $(OE_CONFIG_TB_TOP)"
 	$(VERILATOR_LINT) --top-module $(OE_CONFIG_TB_TOP) $(OE_CONFIG_SOURCES)
 	$(SLANG_LINT) --top $(OE_CONFIG_TB_TOP) $(OE_CONFIG_SOURCES)
-	@echo "lint: 2 order-entry builds clean"
+	@echo "lint: $(OE_DECODE)"
+	$(VERILATOR_LINT) --top-module $(OE_DECODE) -f $(OE_RTL_F) -f $(MACROS_F)
+	$(SLANG_LINT) --top $(OE_DECODE) -f $(OE_RTL_F) -f $(MACROS_F)
+	@echo "lint: $(OE_BUFFERS)"
+	$(VERILATOR_LINT) --top-module $(OE_BUFFERS) -f $(OE_RTL_F) -f $(MACROS_F)
+	$(SLANG_LINT) --top $(OE_BUFFERS) -f $(OE_RTL_F) -f $(MACROS_F)
+	@echo "lint: $(OE_DECODE_TB_TOP)"
+	$(VERILATOR_LINT) --top-module $(OE_DECODE_TB_TOP) $(OE_DECODE_SOURCES)
+	$(SLANG_LINT) --top $(OE_DECODE_TB_TOP) $(OE_DECODE_SOURCES)
+	@echo "lint: 5 order-entry builds clean"
 
 # Run one unit testbench and add its closing line to the running sums. A bench that exits with
 # an error or prints no closing line counts one failure more.
