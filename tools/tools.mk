@@ -25,6 +25,10 @@ RISK_SIM = $(SIM_RUN) --top $(RISK_TB_TOP) -f $(RISK_RTL_F) -f $(MACROS_F) -f $(
 RISK_SIM_RANDOM_ARGS = --two-state=random:{seed} --two-state-module $(RISK_TOP)
 RISK_SIM_SMALL_ARGS = -D TMQ_RISK_SMALL
 
+# Order-entry top-level testbench runs, passed to the runner by the Makefile
+OE_SIM = $(SIM_RUN) --top $(OE_TB_TOP) -f $(OE_RTL_F) -f $(MACROS_F) -f $(OE_TB_F)
+OE_SIM_RANDOM_ARGS = --two-state=random:{seed} --two-state-module $(OE_TOP)
+
 # Gate-level run of the synthesized netlist with the platform's cell models, timing off,
 # from unknown values; only the packages of the RTL list are compiled beside the netlist
 CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
