@@ -48,6 +48,9 @@ RISK_CHAIN_SOURCES = -f $(RTL_F) $(RISK_ONLY_SOURCES) -f $(MACROS_F) dv/model/tm
 
 # Order-entry engine
 OE_RTL_F := rtl/tmq_oe.f
+OE_TB_F := dv/oe/tb.f
+OE_TOP := tmq_oe_top
+OE_TB_TOP := tmq_oe_tb
 OE_CONFIG := tmq_oe_config
 OE_CONFIG_TB_TOP := tmq_oe_config_tb
 OE_CONFIG_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_oe_config_counters.sv rtl/tmq_oe_config.sv \
@@ -111,7 +114,7 @@ PNR_ALL_UNITS = $(foreach block,$(BLOCK),$(PNR_BLOCK_$(block)))
 UNIT_RTL_F = $(if $(filter tmq_book_%,$(UNIT)),$(BOOK_RTL_F),$(if $(filter tmq_risk_%,$(UNIT)),$(RISK_RTL_F),$(RTL_F)))
 -include $(if $(UNIT),syn/$(UNIT).mk)
 
-.PHONY: all lint lint-engine lint-book lint-risk lint-oe unit test test-engine test-book test-risk elab \
+.PHONY: all lint lint-engine lint-book lint-risk lint-oe unit test test-engine test-book test-risk test-oe elab \
   elab-engine elab-book elab-risk synth synth-book synth-risk coverage coverage-engine coverage-book \
   coverage-risk formal mutants pnr pnr-unit gl gl-engine gl-book gl-risk clean
 
@@ -226,18 +229,26 @@ test-risk:
 	  TMQ_SIM_SMALL_ARGS="$(RISK_SIM_SMALL_ARGS)" TMQ_TEST_DIR=$(BUILD)/test/risk \
 	  $(PYTHON) dv/run_tests.py --list dv/risk/tests.list 2>&1 | tee $(BUILD)/test/risk.log
 
+test-oe:
+	@mkdir -p $(BUILD)/test
+	@echo "test: order-entry top-level list"
+	@TMQ_SIM="$(OE_SIM)" TMQ_SIM_RANDOM_ARGS="$(OE_SIM_RANDOM_ARGS)" TMQ_TEST_DIR=$(BUILD)/test/oe \
+	  $(PYTHON) dv/run_tests.py --list dv/oe/tests.list 2>&1 | tee $(BUILD)/test/oe.log
+
 # Run the unit benches and the three top-level lists side by side, then sum them into one
 # closing line. A part that leaves no count counts one failure.
+# The order-entry list joins the sum once test-oe is one of the parts.
 TEST_PARTS := unit test-engine test-book test-risk
+TEST_LOGS = top book risk $(if $(filter test-oe,$(TEST_PARTS)),oe)
 
 test:
 	@rm -f $(BUILD)/test/summary.txt $(BUILD)/test/unit.count $(BUILD)/test/top.log $(BUILD)/test/book.log \
-	  $(BUILD)/test/risk.log
+	  $(BUILD)/test/risk.log $(BUILD)/test/oe.log
 	@$(MAKE) --no-print-directory -k -j $(words $(TEST_PARTS)) --output-sync=line $(TEST_PARTS) || true
 	@if [ -f $(BUILD)/test/unit.count ]; then read unit_pass unit_fail < $(BUILD)/test/unit.count; \
 	  else echo "test: unit benches gave no result"; unit_pass=0; unit_fail=1; fi; \
 	  passed=$$unit_pass; failed=$$unit_fail; \
-	  for log in top book risk; do \
+	  for log in $(TEST_LOGS); do \
 	    summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/test/$$log.log 2>/dev/null | tail -n 1 || true); \
 	    if [ -z "$$summary" ]; then echo "test: $$log list gave no result"; summary="0 passed, 1 failed"; fi; \
 	    read list_pass _ list_fail _ <<< "$${summary//,/}"; \
