@@ -2484,3 +2484,188 @@ models of the neighbouring units. It checks the reset values, every refusal of t
 table, the command table in seven states, instrument writes with both outcomes, software sends
 and receives, the interrupt causes and the counters, with 205 checks. Lint (``make lint-oe``)
 covers the unit and its testbench. The unit has not yet been synthesized or timed on its own.
+
+Order-entry rings
+~~~~~~~~~~~~~~~~~
+
+The buffers unit (``tmq_oe_buffers``) holds every session's transmit ring and receive ring as
+64-bit words without a write mask. The transmit rings of all sessions share one RAM of
+``sessions`` x ``tx_ring_bytes`` / 8 words, and the receive rings share another of ``sessions``
+x ``rx_ring_bytes`` / 8 words, each behind the RAM wrapper. At the default size each RAM is
+2,048 x 64 bits, which the wrapper builds from 16 ``fakeregfile_128x64`` macros. Word ``a`` of
+session ``s`` sits at ``s`` x ring words + ``a``, so a ring size must be a power of two and the
+session number only selects the upper address bits.
+
+Each port has exactly one user. Read data is valid in the cycle after the read. A read of the
+word that is written in the same cycle returns the old word, and the unit has no bypass for it.
+The decoder never needs one, because it reads a receive word at least one cycle after the
+committed count first covers it, and the count never covers a word before the cycle of its
+write. The transmit unit must not read a ring word in the cycle it writes that word.
+
+.. list-table:: Buffers unit ports
+   :header-rows: 1
+   :widths: 40 8 52
+
+   * - Port
+     - Dir
+     - Function
+   * - ``tx_write_i``, ``tx_write_session_i``, ``tx_write_address_i``, ``tx_write_data_i``
+     - in
+     - Transmit ring write from the transmit unit, word address within the session's ring
+   * - ``tx_read_i``, ``tx_read_session_i``, ``tx_read_address_i``
+     - in
+     - Transmit ring read from the transmit unit
+   * - ``tx_read_data_o``
+     - out
+     - Word of the transmit read, one cycle after it
+   * - ``rx_write_i``, ``rx_write_session_i``, ``rx_write_address_i``, ``rx_write_data_i``
+     - in
+     - Receive ring write from the receive unit
+   * - ``rx_read_i``, ``rx_read_session_i``, ``rx_read_address_i``
+     - in
+     - Receive ring read from the decoder
+   * - ``rx_read_data_o``
+     - out
+     - Word of the receive read, one cycle after it
+
+Order-entry decoder
+~~~~~~~~~~~~~~~~~~~
+
+The decoder (``tmq_oe_decode``) reads each session's committed receive bytes out of its ring,
+frames the exchange's messages by their length field and hands each one on whole. Answers and
+executions go to the orders unit as ``answer_t`` records, a heartbeat becomes a one-cycle pulse
+for its session, and every other type goes to the software receive FIFO
+(``tmq_oe_decode_fifo``). Because every message starts on a word of the stream, the decoder
+works on whole words and ignores the part of the committed count below a word.
+
+A word passes through three stages:
+
+.. list-table:: Decoder stages
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - Pick
+     - Finds the sessions whose committed count is ahead of their read pointer and that are not
+       waiting for room, and picks one. The read address is registered here, so the ring
+       macros see it straight from a flop.
+   * - Read
+     - The ring RAM reads the word.
+   * - Decode
+     - Checks the word against the session's decode pointer, decodes a header's length and
+       type straight from the RAM output, and then accepts the word, replays it or stops the
+       session. An accepted answer is loaded into the answer register.
+
+The pick stage serves the sessions round robin. Once it picks a session, it stays on it for up
+to four words, because a header's length reaches the pick stage three cycles after the header
+was picked. A message longer than one word is taken only when all of its words are committed
+and, for a software message, the FIFO has room for all of them. The decoder then locks onto
+that session until the message's last word, and the pick stage reads the rest of the message
+back to back. While the lock is held, a word of another session is taken only if it leaves
+whole in that cycle (a one-word answer or a heartbeat).
+
+The pick stage reads ahead of the decode stage, so a word can reach the decode stage when it
+cannot be taken. Such a word is replayed: its session's read pointer goes back to the word, the
+words read after it are discarded as they arrive, and the session is left out of the pick stage
+until the cause has cleared (the rest of the message committed, FIFO room, or the answer
+register free). Nothing is dropped. While the orders unit or software does not take its words,
+the session's consumed count stays put and its window closes.
+
+.. list-table:: Decoder ports
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Port
+     - Dir
+     - Function
+   * - ``start_i``
+     - in
+     - One cycle per session at a new connection. Zeroes the session's pointers, its consumed
+       count and its stop, and drops a software message of the session that is half written.
+       The committed count must be the new connection's from the next cycle.
+   * - ``committed_i``
+     - in
+     - Bytes committed to each session's receive ring since its connection started, 32 bits
+   * - ``consumed_o``
+     - out
+     - Bytes of whole messages decoded per session, always a multiple of 8. The window is the
+       ring size minus the committed count plus this count.
+   * - ``heartbeat_o``
+     - out
+     - One-cycle pulse per received HEARTBEAT, per session
+   * - ``protocol_error_o``
+     - out
+     - One-cycle pulse per session at a protocol error
+   * - ``error_o``
+     - out
+     - Session, type and length of the last bad header (``decode_error_t``), valid from the
+       pulse on
+   * - ``ring_read_o``, ``ring_session_o``, ``ring_address_o``
+     - out
+     - Receive ring read, straight from flops
+   * - ``ring_data_i``
+     - in
+     - Word of the ring read, one cycle after it
+   * - ``answer_valid_o``, ``answer_ready_i``, ``answer_o``
+     - out, in, out
+     - Answer to the orders unit (``answer_t``), held until ready
+   * - ``sw_valid_o``, ``sw_session_o``, ``sw_length_o``
+     - out
+     - A whole software message is at the FIFO head, with its session and length in bytes
+   * - ``sw_data_o``
+     - out
+     - Next 32-bit word of the head message, in stream order
+   * - ``sw_pop_i``
+     - in
+     - Removes ``sw_data_o``. Allowed in any cycle with ``sw_valid_o`` high.
+
+A header is a protocol error when its length is below 8, not a multiple of 8, above 64, or
+differs from the table for a known inbound type (HEARTBEAT and 0x11 to 0x15). Outbound types
+received from the exchange are software messages. At an error the decoder pulses
+``protocol_error_o``, latches the header in ``error_o`` and stops reading the session until
+its next ``start_i``. The consumed count then ends at the message before the bad header. The
+zero bytes of the answer layouts are not checked.
+
+Each ``answer_t`` carries the session, the type and the token of bytes 4 to 7. The other
+fields are those of its type and zero otherwise: ``reason`` (byte 3) for REJECTED,
+``new_token`` for REPLACED, and ``quantity``, ``price`` and ``leaves`` for EXECUTED.
+
+The software FIFO holds ``software_depth`` 64-bit words, through the RAM wrapper (in flops at
+the default 64 words). A message is written only once the FIFO has room for the whole of it,
+and it reaches the head only after its last word is written. The head word pair sits in two
+registers in front of the RAM, which are refilled as software pops, so ``sw_valid_o`` stays high
+from the first 32-bit word of a message to its last one. Messages of different sessions leave
+in the order they were decoded.
+
+Cycle 0 below is the first cycle in which ``committed_i`` covers the message's last word, with
+the decoder idle and the answer register free. The decode stage works on the RAM output without
+a register in front of it, which saves a cycle against the 12-cycle target from a segment's
+last beat to its first ack or fill beat.
+
+.. list-table:: Decoder latency
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Message
+     - ``answer_valid_o`` high in cycle
+   * - ACCEPTED, CANCELED, REJECTED
+     - 3
+   * - REPLACED
+     - 4, with both words committed in cycle 0
+   * - EXECUTED
+     - 5, with all three words committed in cycle 0
+
+Every word of another session that the pick stage reads first adds one cycle. A heartbeat
+pulses in cycle 3, and a one-word software message reaches the FIFO head in cycle 6.
+
+The unit testbench (``tmq_oe_decode_tb``, run by ``make unit``) runs the decoder and the rings
+together. A behavioural writer fills the receive rings of all four sessions with streams of
+every message kind and commits them in random steps, often inside a word or a message, under
+random back-pressure on the answer port and on software pops. It checks every answer field,
+every software word, the heartbeat and consumed counts, each of 13 bad headers, connection
+restarts and resets in mid-stream, the latencies above, and the transmit ring with reads that
+meet a write to the same word. With committed answers waiting on all sessions it measured 0.93
+to 0.97 words a cycle over seeds 1 to 3. It passes in the simulator and under Verilator, and
+``make lint-oe`` covers both units and the testbench. The two units pass the elaboration check
+for latches, loops and undriven nets on their own. They have not been synthesized or timed.
