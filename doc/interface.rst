@@ -3851,7 +3851,8 @@ well formed, or that arrives on a session other than the instrument's, matches n
      - Ack status 0
    * - CANCELED of the live count with no cancel in flight (the exchange's own cancel)
      - Not live
-     - None. Counted (EXCHANGE_CANCELS) and latched for software as unmatched answers are.
+     - None. Counted (EXCHANGE_CANCELS, not UNMATCHED), latched in UNMATCHED_INFO and
+       UNMATCHED_TOKEN, and IRQ_STATUS bit 5 is set.
    * - REJECTED of the count in flight, reason 1
      - Nothing in flight, and not live for a replace or cancel
      - Ack status 1
@@ -3889,10 +3890,14 @@ of `Order-entry reasons`_ or an unknown-order ack) is held. It leaves in its pla
 order once the verdict passes, and it is dropped if the verdict rejects.
 
 A request whose verdict rejects before its message is sent takes its side back out of flight,
-as if it had never been taken, and its message is removed from the queue unsent. The rules for a
+and its message is removed from the queue unsent. The count that the request took stays taken,
+whenever the reject arrives, so the next new or replace of the side uses the count after it. The rules for a
 queued message whose verdict is needed are:
 
-* Pass known before its segment starts: the message is firm and goes in firm segments.
+* Pass known before its segment starts: the message is firm and goes in firm segments. A frame
+  is speculative when its message's verdict was unknown in the cycle in which the frame's first
+  beat was first offered, and only speculative frames are counted in SPEC_COMMITTED,
+  SPEC_REJECTED and SPEC_LATE.
 * Reject known before its segment starts: the message is removed from the queue unsent.
 * Unknown, with CONTROL bit 1 (speculation) set, when the message is the first unsent one of its
   queue and its session may send new data: it goes alone in a speculative segment. With
@@ -4128,7 +4133,9 @@ tick occurs and every timer stands still.
 Session end
 ^^^^^^^^^^^
 
-A session that reaches CLOSED by any path ends its connection. A new-data frame of it on the wire
+A session that reaches CLOSED by any path ends its connection. Answers that were committed to
+its receive ring before the end are decoded and applied first, unless the end was a protocol
+error, after which the rest of the stream is dropped. A new-data frame of it on the wire
 is aborted at its last beat, its queue is flushed (order messages answered SESSION_LOST, held for
 a verdict that is still unknown, and heartbeats and software messages dropped), and a sweep of the
 order table then runs for it: every side of an instrument on the session that is in flight is
@@ -4372,14 +4379,17 @@ write, then a request.
    * - Two events of one instrument back to back, either side
      - The second sees every effect of the first.
    * - An instrument write and a request
-     - The request port takes nothing while the write is in the pipeline. A request taken
-       before the write is processed with the old record and goes on the old session; the
-       write is then refused because the side is in flight.
+     - A request taken in or before the cycle of the write's AXI handshake is processed with
+       the old record and goes on the old session, and the write is then refused because the
+       side is in flight. From the next cycle the request port takes nothing until the write
+       response is valid, and later requests see the new record.
    * - An ACK or a timeout while a frame is on the wire
      - The ACK is processed at once. A move of snd_nxt takes effect at the next frame boundary,
        and the frame on the wire commits as it would have.
    * - ORDERS_OFF with messages queued or waiting for verdicts
-     - A new-data frame of the session on the wire is aborted at its last beat. Every order
+     - A new-data frame of the session on the wire is aborted at its last beat. A last beat
+       first offered two or more cycles after the write's handshake carries abort, and one
+       offered in the next cycle may or may not. Every order
        message of the session still queued is removed and answered SESSION_DOWN, held while
        its verdict is unknown. Requests still inside the block are rejected SESSION_DOWN at
        the queue.
