@@ -1,5 +1,9 @@
 // Order-entry reference model
 
+// The record helpers read a few fields of wider words, and the log class shares the file
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off DECLFILENAME */
+
 package tmq_oe_model_pkg;
 
   typedef bit [7:0] message_t[$];
@@ -51,15 +55,15 @@ package tmq_oe_model_pkg;
   localparam int REASON_SESSION_LOST = 38;
 
   // Message types
-  localparam int MSG_NEW = 8'h01;
-  localparam int MSG_REPLACE = 8'h02;
-  localparam int MSG_CANCEL = 8'h03;
-  localparam int MSG_HEARTBEAT = 8'h04;
-  localparam int MSG_ACCEPTED = 8'h11;
-  localparam int MSG_REPLACED = 8'h12;
-  localparam int MSG_CANCELED = 8'h13;
-  localparam int MSG_REJECTED = 8'h14;
-  localparam int MSG_EXECUTED = 8'h15;
+  localparam int MSG_NEW = 'h01;
+  localparam int MSG_REPLACE = 'h02;
+  localparam int MSG_CANCEL = 'h03;
+  localparam int MSG_HEARTBEAT = 'h04;
+  localparam int MSG_ACCEPTED = 'h11;
+  localparam int MSG_REPLACED = 'h12;
+  localparam int MSG_CANCELED = 'h13;
+  localparam int MSG_REJECTED = 'h14;
+  localparam int MSG_EXECUTED = 'h15;
 
   // Counters
   localparam int COUNTERS = 33;
@@ -371,7 +375,6 @@ package tmq_oe_model_pkg;
     return segment;
   endfunction
 
-  localparam logic [7:0] TCP_FIN = 8'h01;
   localparam logic [7:0] TCP_SYN = 8'h02;
   localparam logic [7:0] TCP_RST = 8'h04;
 
@@ -622,9 +625,9 @@ package tmq_oe_model_pkg;
       last_reason = reason;
     endfunction
 
-    function void finish_request(int request, longint cycle);
+    function void finish_request(int id, longint cycle);
       int slot;
-      slot = requests[request].slot;
+      slot = requests[id].slot;
       if (open_requests[slot] > 0) open_requests[slot]--;
       if (quiet_after[slot] < cycle) quiet_after[slot] = cycle;
     endfunction
@@ -691,7 +694,6 @@ package tmq_oe_model_pkg;
       bit       wait_verdict;
       int       instrument;
 
-      entry = '{default: 0};
       entry.cycle = cycle;
       entry.data = data;
       entry.kind = request_kind(data);
@@ -784,13 +786,13 @@ package tmq_oe_model_pkg;
     endfunction
 
     // Take a request's side out of flight when its kind and count still match
-    function void clear_flight(int request);
+    function void clear_flight(int id);
       side_t side;
-      side = sides[requests[request].slot];
-      if (side.flight_request == request) begin
+      side = sides[requests[id].slot];
+      if (side.flight_request == id) begin
         side.flight = KIND_NONE;
         side.flight_request = -1;
-        sides[requests[request].slot] = side;
+        sides[requests[id].slot] = side;
       end
     endfunction
 
@@ -830,19 +832,19 @@ package tmq_oe_model_pkg;
     endfunction
 
     // A request rejected near its queue write may have been dropped there, before it took a count
-    function void add_slack(int slot, int request);
+    function void add_slack(int slot, int id);
       side_t side;
       side = sides[slot];
-      if (requests[request].kind != KIND_CANCEL) side.slack++;
+      if (requests[id].kind != KIND_CANCEL) side.slack++;
       sides[slot] = side;
     endfunction
 
-    function void drop_held(int request);
+    function void drop_held(int id);
       int        slot;
       expected_t kept[$];
-      slot = requests[request].slot;
+      slot = requests[id].slot;
       for (int k = 0; k < int'(expected[slot].size()); k++) begin
-        if (expected[slot][k].request == request && expected[slot][k].self_made) continue;
+        if (expected[slot][k].request == id && expected[slot][k].self_made) continue;
         kept.push_back(expected[slot][k]);
       end
       expected[slot] = kept;
@@ -851,18 +853,18 @@ package tmq_oe_model_pkg;
         if (expected[n].size() == 0) continue;
         kept.delete();
         for (int k = 0; k < int'(expected[n].size()); k++) begin
-          if (expected[n][k].request == request && expected[n][k].self_made) continue;
+          if (expected[n][k].request == id && expected[n][k].self_made) continue;
           kept.push_back(expected[n][k]);
         end
         expected[n] = kept;
       end
     endfunction
 
-    function void remove_pending(int request);
+    function void remove_pending(int id);
       int session;
-      session = requests[request].session;
+      session = requests[id].session;
       for (int k = 0; k < int'(pending[session].size()); k++) begin
-        if (pending[session][k].request == request) begin
+        if (pending[session][k].request == id) begin
           pending[session].delete(k);
           return;
         end
@@ -876,8 +878,10 @@ package tmq_oe_model_pkg;
       pending[session].push_back('{request: -1, bytes: bytes});
     endfunction
 
-    // Session of a local port, or -1
+    // Session of a local port, or -1; the testbench fills in the ports
+    /* verilator lint_off UNDRIVEN */
     int local_port[MAX_SESSIONS];
+    /* verilator lint_on UNDRIVEN */
 
     function int session_of_port(int port);
       for (int s = 0; s < int'(sizes.sessions); s++) if (local_port[s] == port) return s;
@@ -885,7 +889,7 @@ package tmq_oe_model_pkg;
     endfunction
 
     // A frame taken on the transmit port: new data commits its messages in queue order
-    function void frame(frame_t frame);
+    function void frame(frame_t taken);
       segment_t    segment;
       int          session;
       longint      offset;
@@ -893,7 +897,7 @@ package tmq_oe_model_pkg;
       message_t    messages[$];
       message_t    message;
       int          position;
-      segment = parse_segment(frame.bytes);
+      segment = parse_segment(taken.bytes);
       if (!segment.tcp) begin
         fail("transmit frame without an IPv4 TCP header");
         return;
@@ -904,25 +908,27 @@ package tmq_oe_model_pkg;
         return;
       end
       if ((segment.flags & (TCP_SYN | TCP_RST)) != 0 || segment.payload_length == 0) return;
-      offset = longint'(segment.seq - iss[session] - 32'd1);
+      offset = longint'(32'(segment.seq - iss[session] - 32'd1));
       length = segment.payload_length;
-      if (frame.bytes.size() < segment.payload_offset + length) begin
+      if (taken.bytes.size() < segment.payload_offset + length) begin
         fail($sformatf("session %0d: frame of %0d bytes shorter than its IP length",
-                       session, frame.bytes.size()));
+                       session, taken.bytes.size()));
         return;
       end
 
       // Retransmitted bytes must equal the committed stream
-      if (offset + length <= stream[session].size()) begin
+      if (offset + longint'(length) <= longint'(stream[session].size())) begin
         for (int k = 0; k < length; k++) begin
-          if (frame.bytes[segment.payload_offset+k] != stream[session][offset+k]) begin
-            fail($sformatf("session %0d: resent byte at offset %0d differs", session, offset + k));
+          int at;
+          at = int'(offset) + k;
+          if (taken.bytes[segment.payload_offset+k] != stream[session][at]) begin
+            fail($sformatf("session %0d: resent byte at offset %0d differs", session, at));
             break;
           end
         end
         return;
       end
-      if (offset != stream[session].size()) begin
+      if (offset != longint'(stream[session].size())) begin
         fail($sformatf(
              "session %0d: new data at stream offset %0d, committed data ends at %0d",
              session,
@@ -936,7 +942,7 @@ package tmq_oe_model_pkg;
       position = segment.payload_offset;
       while (position < segment.payload_offset + length) begin
         message.delete();
-        for (int k = 0; k < 2; k++) message.push_back(frame.bytes[position+k]);
+        for (int k = 0; k < 2; k++) message.push_back(taken.bytes[position+k]);
         if (message_length(message) < 8 || position + message_length(message) >
             segment.payload_offset + length) begin
           fail($sformatf("session %0d: segment splits or holds a bad message (length %0d)",
@@ -944,54 +950,54 @@ package tmq_oe_model_pkg;
           return;
         end
         message.delete();
-        for (int k = 0; k < int'({frame.bytes[position+1], frame.bytes[position]}); k++) begin
-          message.push_back(frame.bytes[position+k]);
+        for (int k = 0; k < int'({taken.bytes[position+1], taken.bytes[position]}); k++) begin
+          message.push_back(taken.bytes[position+k]);
         end
         messages.push_back(message);
         position += message.size();
       end
 
-      if (frame.abort) begin
-        aborted(session, frame, messages);
+      if (taken.abort) begin
+        aborted(session, taken, messages);
         return;
       end
 
       // A frame whose last beat was offered after a cut of its session must not commit
-      if (cut_cycle[session] >= frame.first_cycle && frame.last_offer_cycle > cut_cycle[session] + 1)
+      if (cut_cycle[session] >= taken.first_cycle && taken.last_offer_cycle > cut_cycle[session] + 1)
       begin
         fail($sformatf(
              "session %0d: new-data frame with last beat offered in cycle %0d committed after the cut in cycle %0d",
              session,
-             frame.last_offer_cycle,
+             taken.last_offer_cycle,
              cut_cycle[session]
              ));
       end
       begin
-        for (int k = 0; k < length; k++) stream[session].push_back(frame.bytes[segment.payload_offset+k]);
-        foreach (messages[k]) commit(session, messages[k], frame);
+        for (int k = 0; k < length; k++) stream[session].push_back(taken.bytes[segment.payload_offset+k]);
+        foreach (messages[k]) commit(session, messages[k], taken);
       end
     endfunction
 
     // An aborted new-data frame: a speculative one carries one order message
-    function void aborted(int session, frame_t frame, message_t messages[$]);
+    function void aborted(int session, frame_t taken, message_t messages[$]);
       int id;
-      if (cut_cycle[session] >= frame.first_cycle - 2) return;
+      if (cut_cycle[session] >= taken.first_cycle - 2) return;
       id = messages.size() > 0 ? find_request(session, messages[0]) : -1;
       if (messages.size() != 1 || id < 0) begin
         fail($sformatf("session %0d: aborted frame with %0d messages and no cut of the session",
                        session, messages.size()));
         return;
       end
-      if (requests[id].verdict == VERDICT_PASS && requests[id].verdict_cycle < frame.last_offer_cycle)
+      if (requests[id].verdict == VERDICT_PASS && requests[id].verdict_cycle < taken.last_offer_cycle)
       begin
         fail($sformatf(
              "request %0d: frame aborted though its pass was taken in cycle %0d, before the last beat in %0d",
              id,
              requests[id].verdict_cycle,
-             frame.last_offer_cycle
+             taken.last_offer_cycle
              ));
       end else if (requests[id].verdict == VERDICT_REJECT &&
-                   requests[id].verdict_cycle < frame.last_offer_cycle) begin
+                   requests[id].verdict_cycle < taken.last_offer_cycle) begin
         count(COUNT_SPEC_REJECTED);
       end else begin
         count(COUNT_SPEC_LATE);
@@ -1030,7 +1036,7 @@ package tmq_oe_model_pkg;
       return difference <= slack;
     endfunction
 
-    function void commit(int session, message_t message, frame_t frame);
+    function void commit(int session, message_t message, frame_t taken);
       queued_t head;
       int      id;
       side_t   side;
@@ -1071,15 +1077,15 @@ package tmq_oe_model_pkg;
         fail($sformatf("request %0d: message committed with its verdict %s", id,
                        requests[id].verdict == VERDICT_WAIT ? "unknown" : "a reject"));
       end else if (requests[id].verdict == VERDICT_PASS &&
-                   requests[id].verdict_cycle >= frame.last_offer_cycle) begin
+                   requests[id].verdict_cycle >= taken.last_offer_cycle) begin
         fail($sformatf(
              "request %0d: committed by a pass taken in cycle %0d, not before the last beat in %0d",
              id,
              requests[id].verdict_cycle,
-             frame.last_offer_cycle
+             taken.last_offer_cycle
              ));
       end
-      if (requests[id].verdict == VERDICT_PASS && requests[id].verdict_cycle >= frame.first_cycle)
+      if (requests[id].verdict == VERDICT_PASS && requests[id].verdict_cycle >= taken.first_cycle)
         count(COUNT_SPEC_COMMITTED);
       requests[id].message = MESSAGE_COMMITTED;
 

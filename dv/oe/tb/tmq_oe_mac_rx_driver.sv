@@ -1,5 +1,8 @@
 // MAC receive driver
 
+// The reset input keeps the port list of the other models
+/* verilator lint_off UNUSEDSIGNAL */
+
 module tmq_oe_mac_rx_driver (
     input  logic          clk,
     input  logic          rst_ni,

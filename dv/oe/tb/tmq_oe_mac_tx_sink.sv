@@ -19,7 +19,6 @@ module tmq_oe_mac_tx_sink
   frame_t      current;
   bit          in_frame = 1'b0;
   bit          last_offered = 1'b0;
-  longint      valid_since = -1;
   longint      frames_taken = 0;
   longint      frames_aborted = 0;
 

@@ -18,7 +18,6 @@ module tmq_oe_request_source (
   entry_t       queue           [$];
   longint       accepted = 0;
   longint       last_cycle = -1;
-  longint       offer_cycle = -1;
   longint       handshake_cycles[$];
   bit           keep_history = 1'b0;
 
@@ -47,7 +46,6 @@ module tmq_oe_request_source (
       end else begin
         valid_o <= 1'b1;
         data_o <= queue.pop_front().request;
-        offer_cycle = cycle_i + 1;
       end
     end
   end

@@ -365,13 +365,13 @@ module tmq_oe_tb;
     for (int s = 0; s < int'(SIZES.sessions); s++) begin
       if (!model.connected[s]) continue;
       if (exchange.answered[s].size() < answers_consumed[s]) answers_consumed[s] = 0;
-      acked = longint'(exchange.snd_una[s] - (EXCHANGE_ISS_BASE + 32'(s) * 32'h1000) - 32'd1);
+      acked = longint'(32'(exchange.snd_una[s] - (EXCHANGE_ISS_BASE + 32'(s) * 32'h1000) - 32'd1));
       if (acked < 0 || acked > 64'h0000_0000_7FFF_FFFF) continue;
       while (answers_consumed[s] < exchange.answered[s].size()) begin
         length = exchange.answered[s][answers_consumed[s]].size();
-        if (answer_bytes[s] + length > acked) break;
+        if (answer_bytes[s] + longint'(length) > acked) break;
         model.answer(s, exchange.answered[s][answers_consumed[s]], cycle);
-        answer_bytes[s] += length;
+        answer_bytes[s] += longint'(length);
         answers_consumed[s]++;
       end
     end
@@ -429,7 +429,7 @@ module tmq_oe_tb;
       software_buffer[(address-ADDR_SW_TX_BUFFER)/4] = data;
     end
     if (address >= ADDR_SESSIONS && address < ADDR_SESSIONS + 12'h200) begin
-      session = int'((address - ADDR_SESSIONS) / 12'h80);
+      session = int'(address[8:7]);
       if ((address - ADDR_SESSIONS) % 12'h80 == SESSION_COMMAND) begin
         case (data)
           COMMAND_CONNECT: begin

@@ -1,5 +1,8 @@
 // Order-entry testbench definitions
 
+// The register map is listed whole, though the tests use part of it
+/* verilator lint_off UNUSEDPARAM */
+
 package tmq_oe_tb_pkg;
 
   // Registers

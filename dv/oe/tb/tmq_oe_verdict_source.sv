@@ -16,7 +16,6 @@ module tmq_oe_verdict_source (
 
   entry_t      queue[$];
   longint      accepted = 0;
-  longint      last_cycle = -1;
 
   initial begin
     valid_o = 1'b0;
@@ -29,7 +28,6 @@ module tmq_oe_verdict_source (
     taken = valid_o && ready_i && rst_ni;
     if (taken) begin
       accepted++;
-      last_cycle = cycle_i;
     end
     if (!valid_o || taken) begin
       if (queue.size() != 0 && queue[0].not_before <= cycle_i + 1) begin

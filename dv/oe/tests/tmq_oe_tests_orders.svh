@@ -182,14 +182,14 @@
 
   // A full execution ends the order, so a cancel after it is unknown and not sent
   task automatic test_executed_cancel();
-    int messages;
+    longint messages;
     bring_up(1, 4);
     exchange.execute_percent = 100;
     exchange.partial_percent = 0;
     request_settled(KIND_NEW, 1, 1, 1200, 40);
     exchange.execute_percent = 0;
     if (model.live(3)) fail("a fully executed order left its side live");
-    messages = int'(model.messages_checked);
+    messages = model.messages_checked;
     request_settled(KIND_CANCEL, 1, 1);
     expect_reason(0, "cancel after the full execution");
     if (model.messages_checked != messages) fail("a cancel of an executed order was sent");
@@ -236,11 +236,11 @@
 
   // A cancel of a disabled instrument's live order goes to the exchange
   task automatic test_cancel_disabled();
-    int messages;
+    longint messages;
     bring_up(1, 4);
     request_settled(KIND_NEW, 0, 1);
     set_instrument(0, 1'b0, 0, 32'd1000);
-    messages = int'(model.messages_checked);
+    messages = model.messages_checked;
     request_settled(KIND_CANCEL, 0, 1);
     if (model.messages_checked != messages + 1) fail("the cancel of a disabled instrument was not sent");
     if (model.live(1)) fail("side still live after its cancel");

@@ -1,14 +1,14 @@
 // Random traffic on fixed seeds
 
   // Four sessions, every instrument, random verdicts and back-pressure on every output
-  task automatic random_run(input int unsigned total, input bit verdicts, input bit speculation,
+  task automatic random_run(input int unsigned total, input bit with_verdicts, input bit speculation,
                             input int unsigned ready_permille);
     bring_up(4, int'(SIZES.instruments));
     exchange.execute_percent = 20;
     exchange.partial_percent = 50;
     exchange.reject_percent = 5;
     exchange.unknown_percent = 3;
-    if (verdicts) begin
+    if (with_verdicts) begin
       set_control(1'b1, speculation);
       verdicts_auto = 1'b1;
       verdict_pass_permille = 850;
@@ -21,7 +21,7 @@
     u_fill_sink.set_random(ready_permille);
     u_tx.set_random(ready_permille);
     note($sformatf("%0d random requests, verdicts %0b, speculation %0b, ready %0d per mille", total,
-                   verdicts, speculation, ready_permille));
+                   with_verdicts, speculation, ready_permille));
     random_traffic(total, int'(SIZES.instruments), 4);
     exchange.execute_percent = 0;
     exchange.reject_percent = 0;

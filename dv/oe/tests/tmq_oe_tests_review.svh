@@ -143,7 +143,7 @@
       segment_t segment;
       segment = parse_segment(frames_seen[k].bytes);
       if (segment.payload_length / 24 > most) most = segment.payload_length / 24;
-      if (k > 0 && frames_seen[k].first_cycle - frames_seen[k-1].end_cycle - 1 > gap &&
+      if (k > 0 && frames_seen[k].first_cycle - frames_seen[k-1].end_cycle - 1 > longint'(gap) &&
           frames_seen[k].first_cycle - frames_seen[k-1].end_cycle < 10) begin
         gap = int'(frames_seen[k].first_cycle - frames_seen[k-1].end_cycle - 1);
       end

@@ -7,8 +7,8 @@
     do begin
       read_reg(session_address(session, SESSION_STATE), value);
       waited++;
-    end while ((value[5] || value[3:0] != TCP_CLOSED) && waited < 2000);
-    if (value[5] || value[3:0] != TCP_CLOSED) begin
+    end while ((value[5] || value[3:0] != 4'(TCP_CLOSED)) && waited < 2000);
+    if (value[5] || value[3:0] != 4'(TCP_CLOSED)) begin
       fail($sformatf("session %0d: sweep still running or not CLOSED (STATE 0x%08h)", session,
                      value));
     end
