@@ -824,14 +824,14 @@ package tmq_oe_model_pkg;
         remove_pending(id);
         requests[id].message = MESSAGE_REMOVED;
         clear_flight(id);
-        if (cycle - requests[id].cycle < QUEUE_WINDOW) add_slack(requests[id].slot, id);
       end else if (requests[id].message == MESSAGE_COMMITTED) begin
         fail($sformatf("request %0d: reject verdict for a message already committed", id));
       end
       finish_request(id, cycle + 40);
     endfunction
 
-    // A request rejected near its queue write may have been dropped there, before it took a count
+    // A request taken just before a cut may meet the closed session at its queue write, before it
+    // takes a count, or be queued and flushed with its count taken
     function void add_slack(int slot, int id);
       side_t side;
       side = sides[slot];
@@ -1166,6 +1166,7 @@ package tmq_oe_model_pkg;
           side.live = 1'b0;
           count(COUNT_EXCHANGE_CANCELS);
           unmatched(session, message, 1'b0);
+          irq_status[IRQ_UNMATCHED] = 1'b1;
           if (quiet_after[slot] < cycle + 200) quiet_after[slot] = cycle + 200;
         end else begin
           unmatched(session, message, 1'b1);

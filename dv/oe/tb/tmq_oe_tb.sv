@@ -7,7 +7,7 @@ module tmq_oe_tb;
   /* verilator lint_off UNUSEDSIGNAL */
   import tmq_oe_model_pkg::*;
   import tmq_oe_tb_pkg::*;
-  import tmq_oe_exchange_pkg::*;
+  import tmq_oe_exchange_pkg::tmq_oe_exchange;
 
   // Default sizes of the block
   localparam sizes_t SIZES = '{
@@ -365,7 +365,7 @@ module tmq_oe_tb;
     for (int s = 0; s < int'(SIZES.sessions); s++) begin
       if (!model.connected[s]) continue;
       if (exchange.answered[s].size() < answers_consumed[s]) answers_consumed[s] = 0;
-      acked = longint'(32'(exchange.snd_una[s] - (EXCHANGE_ISS_BASE + 32'(s) * 32'h1000) - 32'd1));
+      acked = longint'(32'(exchange.snd_una[s] - exchange.iss[s] - 32'd1));
       if (acked < 0 || acked > 64'h0000_0000_7FFF_FFFF) continue;
       while (answers_consumed[s] < exchange.answered[s].size()) begin
         length = exchange.answered[s][answers_consumed[s]].size();
@@ -600,11 +600,7 @@ module tmq_oe_tb;
 
   // Exchange answering every message plainly, with a lossless network
   function automatic void exchange_plain();
-    exchange.drop_percent = 0;
-    exchange.duplicate_percent = 0;
-    exchange.reorder_percent = 0;
-    exchange.corrupt_percent = 0;
-    exchange.fcs_error_percent = 0;
+    exchange.set_faults(0, 0, 0, 0, 0);
     exchange.reject_percent = 0;
     exchange.unknown_percent = 0;
     exchange.execute_percent = 0;
@@ -809,7 +805,7 @@ module tmq_oe_tb;
       end
       if (model.live(slot)) kind = $urandom_range(0, 9) < 7 ? KIND_REPLACE : KIND_CANCEL;
       else kind = $urandom_range(0, 9) < 9 ? KIND_NEW : KIND_CANCEL;
-      push_request(kind, instrument, side, 1000 + $urandom_range(0, 500), 1 + $urandom_range(0, 99),
+      push_request(kind, instrument, side, 1000 + $urandom_range(0, 500), 50 + $urandom_range(0, 99),
                    $urandom_range(0, gap_max));
       sent++;
       step();

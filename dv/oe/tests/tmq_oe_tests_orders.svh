@@ -206,17 +206,22 @@
 
   // The exchange cancels a live order on its own: no ack, counted, and the side is not live
   task automatic test_exchange_cancel();
+    logic [31:0] irq_value;
     bring_up(1, 4);
     request_settled(KIND_NEW, 1, 0);
-    exchange.own_cancel_percent = 100;
+    if (!exchange.cancel_order(0, make_token(2, model.sides[2].live_count))) begin
+      fail("the exchange holds no open order for instrument 1 bid");
+    end
     step(400);
-    exchange.own_cancel_percent = 0;
     wait_slot(2);
     if (model.live(2)) fail("the exchange's own cancel left the side live");
     if (model.counters[COUNT_EXCHANGE_CANCELS] == 0) fail("the exchange made no cancel of its own");
     request_settled(KIND_CANCEL, 1, 0);
     expect_reason(0, "cancel after the exchange's own cancel");
     check_reg(ADDR_UNMATCHED_TOKEN, "token latched by the exchange's cancel");
+    check_reg(ADDR_UNMATCHED_INFO, "type and session latched by the exchange's cancel");
+    read_reg(ADDR_IRQ_STATUS, irq_value);
+    if (!irq_value[IRQ_UNMATCHED]) fail("IRQ_STATUS bit 5 not set by the exchange's own cancel");
   endtask
   `OE_TEST("oe_exchange_cancel", test_exchange_cancel)
 

@@ -5,7 +5,7 @@
                             input int unsigned ready_permille);
     bring_up(4, int'(SIZES.instruments));
     exchange.execute_percent = 20;
-    exchange.partial_percent = 50;
+    exchange.partial_percent = 100;
     exchange.reject_percent = 5;
     exchange.unknown_percent = 3;
     if (with_verdicts) begin
