@@ -615,6 +615,9 @@ package tmq_oe_model_pkg;
                 self_made: self_made, request: request, origin: origin};
       expected[slot].push_back(entry);
       if (request >= 0) requests[request].reports++;
+
+      // A report may have left before the model saw the answer that makes it
+      if (!held(entry)) compare_slot(slot);
     endfunction
 
     // A reject of the block for a request, held while its verdict is unknown
