@@ -888,8 +888,8 @@ module tmq_oe_tb;
     for (int s = 0; s < int'(SIZES.sessions); s++) model.local_port[s] = LOCAL_PORT_BASE + s;
     exchange = new(SIZES.sessions);
     for (int s = 0; s < int'(SIZES.sessions); s++) begin
-      exchange.set_session(s, BLOCK_MAC, BLOCK_IP, LOCAL_PORT_BASE + s, EXCHANGE_MAC, EXCHANGE_IP,
-                           EXCHANGE_PORT_BASE + s, EXCHANGE_ISS_BASE + 32'(s) * 32'h1000, 1460,
+      exchange.set_session(s, BLOCK_MAC, BLOCK_IP, 16'(LOCAL_PORT_BASE + s), EXCHANGE_MAC,
+                           EXCHANGE_IP, 16'(EXCHANGE_PORT_BASE + s), EXCHANGE_ISS_BASE + 32'(s) * 32'h1000, 1460,
                            4096);
     end
     exchange_plain();
