@@ -3891,7 +3891,10 @@ order once the verdict passes, and it is dropped if the verdict rejects.
 
 A request whose verdict rejects before its message is sent takes its side back out of flight,
 and its message is removed from the queue unsent. The count that the request took stays taken,
-whenever the reject arrives, so the next new or replace of the side uses the count after it. The rules for a
+whenever the reject arrives, so the next new or replace of the side uses the count after it. A new
+or replace that fails only the session check at its queue takes its count too, so the count does
+not depend on whether ORDERS_OFF or the session's end found the request queued or still on its
+way to the queue. The rules for a
 queued message whose verdict is needed are:
 
 * Pass known before its segment starts: the message is firm and goes in firm segments. A frame
