@@ -497,4 +497,92 @@ package tmq_oe_pkg;
     logic [15:0]          length;
   } decode_error_t;
 
+  // Send queue
+
+  // Byte counts and entry counts between the send queue and transmit
+  localparam int unsigned SENDQ_BYTES_W = 16;
+  localparam int unsigned SENDQ_ENTRIES_W = 8;
+
+  // Fields of an order message held in the descriptor RAM: the security id of a new, or the
+  // live token of a replace, then price and quantity
+  typedef struct packed {
+    logic [31:0]        field;
+    logic [PRICE_W-1:0] price;
+    logic [QTY_W-1:0]   quantity;
+  } sendq_payload_t;
+
+  // A removed order message with the answer that the orders unit writes for it
+  typedef struct packed {
+    logic [SESSION_W-1:0] session;
+    reason_e              answer;
+    flush_t               message;
+  } removal_t;
+
+  // What a session can send now, send queue to transmit
+  typedef struct packed {
+    logic [SENDQ_BYTES_W-1:0] firm_bytes;
+    logic                     speculative;
+    logic [MSG_LEN_W-1:0]     speculative_bytes;
+    logic                     abort_request;
+  } sendq_status_t;
+
+  // Batch query, transmit to send queue
+  typedef struct packed {
+    logic                     valid;
+    logic [SESSION_W-1:0]     session;
+    logic                     speculative;
+    logic [SENDQ_BYTES_W-1:0] limit;
+  } sendq_query_t;
+
+  // Answer, one cycle after the query. An answer with bytes opens the frame.
+  typedef struct packed {
+    logic                       valid;
+    logic [SENDQ_ENTRIES_W-1:0] entries;
+    logic [SENDQ_BYTES_W-1:0]   bytes;
+  } sendq_answer_t;
+
+  // Checksum sum of the answered batch, three cycles after the query
+  typedef struct packed {
+    logic             valid;
+    logic [SUM_W-1:0] sum;
+  } sendq_sum_t;
+
+  // Word of a queued message as it appears in the TCP payload, zero past its end. Software
+  // messages are read from the configuration buffer instead.
+  function automatic logic [WORD_W-1:0] sendq_word(msg_kind_e kind, side_e side, token_t token,
+                                                   sendq_payload_t payload, int unsigned word);
+    logic [WORD_W-1:0] value;
+    value = '0;
+    unique case (kind)
+      KIND_NEW: begin
+        case (word)
+          0: value = {token, 7'b0, side, MSG_NEW, 16'(LEN_NEW)};
+          1: value = {payload.price, payload.field};
+          2: value = {32'b0, payload.quantity};
+          default: value = '0;
+        endcase
+      end
+      KIND_REPLACE: begin
+        case (word)
+          0: value = {payload.field, 8'b0, MSG_REPLACE, 16'(LEN_REPLACE)};
+          1: value = {payload.price, token};
+          2: value = {32'b0, payload.quantity};
+          default: value = '0;
+        endcase
+      end
+      KIND_CANCEL: begin
+        if (word == 0) begin
+          value = {token, 8'b0, MSG_CANCEL, 16'(LEN_CANCEL)};
+        end
+      end
+      KIND_HEARTBEAT: begin
+        if (word == 0) begin
+          value = {32'b0, 8'b0, MSG_HEARTBEAT, 16'(LEN_HEARTBEAT)};
+        end
+      end
+      default: value = '0;
+    endcase
+    return value;
+  endfunction
+
 endpackage
