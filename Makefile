@@ -62,11 +62,16 @@ OE_DECODE_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_ram_pkg.sv rtl/tmq_ram_1r1w.sv -f
   rtl/tmq_oe_buffers.sv rtl/tmq_oe_decode_fifo.sv rtl/tmq_oe_decode.sv dv/unit/tmq_oe_decode_tb.sv
 OE_EXCHANGE_TB_TOP := tmq_oe_exchange_selftest
 OE_EXCHANGE_SOURCES := dv/oe/exchange/tmq_oe_exchange_pkg.sv dv/oe/exchange/tmq_oe_exchange_selftest.sv
+OE_SENDQ := tmq_oe_sendq
+OE_SENDQ_TB_TOP := tmq_oe_sendq_tb
+OE_SENDQ_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_ram_pkg.sv rtl/tmq_ram_1r1w.sv -f $(MACROS_F) \
+  rtl/tmq_oe_sendq_query.sv rtl/tmq_oe_sendq_stream.sv rtl/tmq_oe_sendq.sv dv/unit/tmq_oe_sendq_tb.sv
 
 # Unit testbenches, each top with its sources; the chain benches run the builder into the engine
 # and the engine through the gate, and the FIFO bench runs the gate's output FIFO at RAM sizes
 UNIT_TOPS := $(RECIP_TB_TOP) $(TOKENS_TB_TOP) $(REPLAY_TB_TOP) $(LEVELS_TB_TOP) $(CHAIN_TB_TOP) \
-  $(RISK_CHAIN_TB_TOP) $(RISK_FIFO_TB_TOP) $(OE_CONFIG_TB_TOP) $(OE_DECODE_TB_TOP) $(OE_EXCHANGE_TB_TOP)
+  $(RISK_CHAIN_TB_TOP) $(RISK_FIFO_TB_TOP) $(OE_CONFIG_TB_TOP) $(OE_DECODE_TB_TOP) $(OE_EXCHANGE_TB_TOP) \
+  $(OE_SENDQ_TB_TOP)
 $(RECIP_TB_TOP)_SOURCES := $(RECIP_SOURCES)
 $(TOKENS_TB_TOP)_SOURCES := $(TOKENS_SOURCES)
 $(REPLAY_TB_TOP)_SOURCES := $(REPLAY_SOURCES)
@@ -77,6 +82,7 @@ $(RISK_FIFO_TB_TOP)_SOURCES := $(RISK_FIFO_SOURCES)
 $(OE_CONFIG_TB_TOP)_SOURCES := $(OE_CONFIG_SOURCES)
 $(OE_DECODE_TB_TOP)_SOURCES := $(OE_DECODE_SOURCES)
 $(OE_EXCHANGE_TB_TOP)_SOURCES := $(OE_EXCHANGE_SOURCES)
+$(OE_SENDQ_TB_TOP)_SOURCES := $(OE_SENDQ_SOURCES)
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -192,7 +198,13 @@ lint-oe:
 	@echo "lint: $(OE_EXCHANGE_TB_TOP)"
 	$(VERILATOR_LINT) --top-module $(OE_EXCHANGE_TB_TOP) $(OE_EXCHANGE_SOURCES)
 	$(SLANG_LINT) --top $(OE_EXCHANGE_TB_TOP) $(OE_EXCHANGE_SOURCES)
-	@echo "lint: 6 order-entry builds clean"
+	@echo "lint: $(OE_SENDQ)"
+	$(VERILATOR_LINT) --top-module $(OE_SENDQ) -f $(OE_RTL_F) -f $(MACROS_F)
+	$(SLANG_LINT) --top $(OE_SENDQ) -f $(OE_RTL_F) -f $(MACROS_F)
+	@echo "lint: $(OE_SENDQ_TB_TOP)"
+	$(VERILATOR_LINT) --top-module $(OE_SENDQ_TB_TOP) $(OE_SENDQ_SOURCES)
+	$(SLANG_LINT) --top $(OE_SENDQ_TB_TOP) $(OE_SENDQ_SOURCES)
+	@echo "lint: 8 order-entry builds clean"
 
 # Run one unit testbench and add its closing line to the running sums. A bench that exits with
 # an error or prints no closing line counts one failure more.

@@ -2669,3 +2669,190 @@ meet a write to the same word. With committed answers waiting on all sessions it
 to 0.97 words a cycle over seeds 1 to 3. It passes in the simulator and under Verilator, and
 ``make lint-oe`` covers both units and the testbench. The two units pass the elaboration check
 for latches, loops and undriven nets on their own. They have not been synthesized or timed.
+
+Order-entry send queues
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The send queue unit (``tmq_oe_sendq``) holds one queue of ``queue_depth`` message descriptors
+per session, in the order the messages were queued. Each entry keeps its control state in flops:
+whether it holds a message or a removed one, the kind, side, flight token, verdict state and
+verdict sequence number, its length in words, and the checksum sum of its bytes. The fields of an
+order message that only the payload needs (security id or live token, price and quantity) sit in
+one RAM of ``sessions`` x ``queue_depth`` rows of 96 bits behind the RAM wrapper, written by the
+orders unit's push and read by the word stream. Software messages are read from the configuration
+unit's buffer, which holds still until the message has been committed or dropped, and a
+heartbeat is a constant word. The batch query (``tmq_oe_sendq_query``) and the word stream
+(``tmq_oe_sendq_stream``) are submodules.
+
+Normal operation
+^^^^^^^^^^^^^^^^
+
+A message enters at the tail of its session's queue from one of three sources: the orders unit
+(no ready, since it reserves entries against ``free_o``), configuration's SEND (valid and ready)
+and the session unit's heartbeat request (valid and ready). A queue takes one message a cycle,
+orders first, then software, then heartbeats. Two entries of every queue are kept back from
+``free_o``, one for the software message and one for a heartbeat, so the orders unit never sees
+them. A heartbeat request for a session that already holds a heartbeat is taken and dropped.
+
+A verdict broadcast is compared with the sequence number of every entry that waits for one, and
+a verdict that arrives in the cycle of its own push is taken by the push. An order message whose
+verdict is a reject is removed in the next cycle unless it is in a frame on the wire, in which
+case it is removed after the frame's abort. A removed entry stays in place as a gap until its
+removal event has been taken and the head has passed it, so the queue never moves entries.
+
+A message becomes firm when its verdict is a pass and every entry ahead of it is firm or removed.
+A walk pointer per session passes one entry a cycle: it stops at a message that waits for its
+verdict or is marked for a flush, and at a removed entry whose event has not yet been taken.
+
+Prefixes
+^^^^^^^^
+
+Each session keeps a running byte count and a running checksum sum over its firm messages, and
+the walk writes the values after each entry into that entry (``end_bytes``, ``end_sum``). A gap
+takes the values of the entry before it. The base is the running value at the first unsent
+entry. The firm bytes that a session can send are the running count minus the base, and a batch
+that ends at entry k has the length and sum of entry k's values minus the base. The byte count
+is 12 bits for 32 entries, enough for a full queue of 64-byte messages.
+
+The checksum sum of a message is the plain binary sum of its 16-bit big-endian payload words (at
+most 21 bits), computed in the cycle after the message enters from a registered copy of the
+push. The running sums are plain binary sums of 26 bits, which cannot wrap within one queue, so
+a difference of two prefixes is exact and is folded into a 16-bit ones'-complement sum (end-around
+carry twice) only at the end of the query. The sum half of the walk runs one cycle behind the
+byte half, so that a message's sum is always ready when the walk adds it.
+
+A commit moves the base to the last committed entry's values and frees the committed entries. A
+speculative message that commits before the walk has reached it moves the base by its own
+length and sum, and the walk continues after it.
+
+Transmit interface
+^^^^^^^^^^^^^^^^^^
+
+The transmit unit sees per session what can go now (``tx_status_o``, ``sendq_status_t``), asks
+for a batch with a byte limit, and takes the payload words of the batch one a cycle.
+
+.. list-table:: Send queue ports
+   :header-rows: 1
+   :widths: 32 12 56
+
+   * - Port
+     - Dir
+     - Function
+   * - ``push_valid_i``, ``push_session_i``, ``push_msg_i``
+     - in
+     - Order message from the orders unit (``msg_t``), at most one a cycle. ``token`` is the
+       token in flight (the new token of a replace, the live token of a cancel) and
+       ``old_token`` the live token of a replace.
+   * - ``free_o``
+     - out
+     - Entries of each queue that the orders unit may still fill
+   * - ``verdict_i``
+     - in
+     - Verdict broadcast (``verdict_event_t``), at most one a cycle
+   * - ``removal_valid_o``, ``removal_ready_i``, ``removal_o``
+     - out, in, out
+     - Removed order message (``removal_t``) with the answer for it: none after a reject
+       verdict, SESSION_DOWN after orders-off, SESSION_LOST after loss
+   * - ``sw_send_valid_i``, ``sw_send_ready_o``, ``sw_send_session_i``, ``sw_send_length_i``
+     - in, out, in, in
+     - Software message from configuration
+   * - ``sw_message_i``
+     - in
+     - Configuration's software message buffer, eight 64-bit words
+   * - ``sw_send_done_o``, ``sw_send_dropped_o``
+     - out
+     - One cycle after the software message was committed, or dropped by a loss flush
+       (``sw_send_dropped_o`` set)
+   * - ``heartbeat_valid_i``, ``heartbeat_ready_o``, ``heartbeat_session_i``
+     - in, out, in
+     - Heartbeat request from the session unit
+   * - ``orders_off_i``, ``loss_i``
+     - in
+     - One-cycle flush pulse per session
+   * - ``flush_done_o``
+     - out
+     - One-cycle pulse per session when its flush has ended
+   * - ``tx_status_o``
+     - out
+     - Per session: firm bytes from the first unsent message, speculation offered with the
+       message's length, and ``abort_request``
+   * - ``tx_query_i``
+     - in
+     - Batch query (``sendq_query_t``): session, byte limit, and whether it is speculative
+   * - ``tx_answer_o``
+     - out
+     - Entries and bytes of the batch, one cycle after the query
+   * - ``tx_sum_o``
+     - out
+     - Ones'-complement sum of the batch's payload, three cycles after the query
+   * - ``tx_frame_verdict_o``
+     - out
+     - Verdict of the open frame's last message, including a verdict broadcast in this cycle
+   * - ``tx_word_valid_o``, ``tx_word_ready_i``, ``tx_word_o``, ``tx_word_last_o``
+     - out, in, out, out
+     - Payload words of the open frame in order, little-endian as in the message table
+   * - ``tx_commit_i``, ``tx_abort_i``
+     - in
+     - End of the open frame
+
+A query may be made only while no frame is open. A firm query answers the longest run of firm
+messages from the first unsent one whose length is within the limit. A speculative query answers
+the message that ``tx_status_o`` offers for speculation, which is offered only while the
+session has no firm bytes, speculation has not been refused to the message by a late abort, and
+no flush is pending. An answer with bytes opens the frame: its entries are locked from the
+query's edge on, so neither a reject verdict, a flush nor the head can move them. The entry
+count of the answer includes gaps and is for information only. An answer with no bytes opens
+nothing.
+
+The first payload word is offered three cycles after the answer, and then one word a cycle
+while ``tx_word_ready_i`` is high. The frame ends with ``tx_commit_i`` or ``tx_abort_i``, once
+its last word has been taken. A commit frees the frame's entries and, one cycle later, ends a
+software message in it. An abort leaves every entry queued. A speculative message whose frame
+is aborted is not offered for speculation again until its verdict is known, and it is removed
+after the abort if its verdict was a reject. A speculative frame may commit only when
+``tx_frame_verdict_o`` shows a pass.
+
+Flush
+^^^^^
+
+An orders-off pulse marks every queued order message of the session, and a loss pulse marks
+every queued message. A message whose verdict is already a reject is not marked, since it leaves
+with no answer. A push in the cycle of the pulse is marked with the others. While any message of
+a session is marked, ``abort_request`` is high and the session offers nothing, and the transmit
+unit must end an open frame of the session with abort. The marked messages are removed in the
+first cycle with no frame of the session open and no query for it. Every removed order message
+sends one removal event with SESSION_DOWN or SESSION_LOST and its verdict state as known in the
+cycle the event is taken, heartbeats and software messages are dropped at a loss, and a dropped
+software message pulses ``sw_send_done_o`` with ``sw_send_dropped_o``. The walk then starts
+again from the head, since the removed messages leave gaps in the prefixes.
+
+``flush_done_o`` pulses once every marked message has gone and its event has been taken, and
+after a loss once the queue is empty, so the orders unit can start its sweep. A frame whose last
+beat was already offered for commit when the pulse came still commits, and its messages leave
+with no removal event.
+
+Timing
+^^^^^^
+
+A message pushed in cycle 0 can be offered for speculation in cycle 1. A firm message shows in
+the firm bytes in cycle 2, its sum is part of the prefixes in cycle 3, and a query in cycle 2
+or later includes it. The query's first cycle compares every entry's prefix of the session with
+the limit and picks the last that fits. The second subtracts the base sum, and the third folds
+the carries. The removal event leaves one cycle after the entry was removed or after the
+previous event was taken, one a cycle. These steps were split across cycles for the 1,739 ps
+period, with at most one adder of 26 bits or less in each, but none of them has been timed.
+
+Verification
+^^^^^^^^^^^^
+
+The unit testbench (``tmq_oe_sendq_tb``, run by ``make unit``) drives the unit at the default
+sizes with a behavioural transmit side that queries with random limits, takes the words under
+random back-pressure, and commits or aborts. A reference model written from the rules above
+checks every answer, word, last flag and checksum sum, the firm bytes and speculation offers,
+every removal event with its answer and verdict, the flush pulses, and the software message's
+end. Once a session has been quiet for ``3 x queue_depth + 16`` cycles, answers must be the
+longest batch. Its phases are firm messages only, verdicts with rejects, speculation with late
+verdicts, full queues, orders-off and loss under traffic, everything at once with back-pressure
+on the removal events, and reset in mid-traffic with a push in the first cycle after reset.
+The unit passes the lint targets and the elaboration check for latches, loops and undriven nets
+on its own. It has not been synthesized or timed.
