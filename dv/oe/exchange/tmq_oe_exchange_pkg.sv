@@ -952,7 +952,7 @@ package tmq_oe_exchange_pkg;
                                                   int unsigned length, bit [15:0] window);
       bit [31:0] end_seq = seq + length + ((flags & FLAG_SYN) != 0) + ((flags & FLAG_FIN) != 0);
       if ((flags & FLAG_RST) != 0) return;
-      if ((flags & FLAG_SYN) != 0 && (!exchange_synced[s] || exchange_conn_iss[s] != seq)) begin
+      if ((flags & FLAG_SYN) != 0 && !exchange_synced[s]) begin
         exchange_synced[s] = 1'b1;
         exchange_conn_iss[s] = seq;
         exchange_sent_end[s] = end_seq;

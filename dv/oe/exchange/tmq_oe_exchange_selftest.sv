@@ -649,6 +649,7 @@ module tmq_oe_exchange_selftest;
     exchange.pause_percent = 0;
 
     phase_window();
+    phase_directed();
     phase_resets();
     phase_simultaneous_close();
     phase_violations();
@@ -693,6 +694,83 @@ module tmq_oe_exchange_selftest;
     check(agree, $sformatf("window: streams agree after the buffer drains %s", problem));
     close_all();
     check(exchange.errors == errors_before, "window: no violation");
+  endtask
+
+  // Directed segments from the exchange, each answered by the client as standard TCP does
+  task automatic phase_directed();
+    string problem;
+    bit agree;
+    int unsigned frames;
+    int unsigned errors_before = exchange.errors;
+    int unsigned received;
+    int unsigned resends;
+    $display("selftest: phase directed");
+    connect_all(32'h6000_0000);
+    queue_orders(0, 6, 700);
+    run_until_quiet(0, PHASE_LIMIT);
+
+    // Each unacceptable segment draws exactly one ACK
+    frames = exchange.uplink.frames_in;
+    exchange.probe_below[0] = 1'b1;
+    wait_cycles(40);
+    check(exchange.uplink.frames_in == frames + 1, "directed: probe below rcv_nxt answered");
+    frames = exchange.uplink.frames_in;
+    received = client.received[0].size();
+    exchange.beyond_window[0] = 1'b1;
+    wait_cycles(40);
+    check(exchange.uplink.frames_in == frames + 1 && client.received[0].size() == received,
+          "directed: segment beyond the window answered and not kept");
+    frames = exchange.uplink.frames_in;
+    exchange.ack_beyond[0] = 1'b1;
+    wait_cycles(40);
+    check(exchange.uplink.frames_in == frames + 1, "directed: ACK beyond snd_max answered");
+    frames = exchange.uplink.frames_in;
+    exchange.syn_on_established[0] = 1;
+    wait_cycles(40);
+    check(exchange.uplink.frames_in == frames + 1 && client.state[0] == C_ESTABLISHED,
+          "directed: SYN on the connection answered");
+
+    // Duplicate ACKs while a segment is on a slow link; the first may update the window instead
+    exchange.uplink.delay_min = 300;
+    exchange.uplink.delay_max = 300;
+    queue_orders(0, 2, 710);
+    wait_cycles(60);
+    resends = client.fast_retransmits[0];
+    exchange.duplicate_acks[0] = 4;
+    wait_cycles(80);
+    check(client.fast_retransmits[0] == resends + 1, "directed: three duplicate ACKs resend once");
+    exchange.uplink.delay_min = 0;
+    exchange.uplink.delay_max = 0;
+    run_until_quiet(0, PHASE_LIMIT);
+
+    // A withheld ACK makes the client resend on its timer, while the answers wait
+    exchange.withhold_acks[0] = 1;
+    exchange.answer_delay = 5000;
+    queue_orders(0, 2, 720);
+    run_until_quiet(0, PHASE_LIMIT);
+    exchange.answer_delay = 0;
+    check(exchange.acks_withheld[0] == 1 && client.timeouts[0] != 0, "directed: a lost ACK is recovered by a resend");
+
+    // Heartbeats, a software message and answers in odd, overlapping, reordered and repeated segments
+    exchange.heartbeat_interval = 500;
+    wait_cycles(1200);
+    check(exchange.heartbeats_out[0] >= 2, "directed: heartbeats on an idle connection");
+    exchange.heartbeat_interval = 0;
+    exchange.send_software(0, zero_message(32, 8'h40));
+    exchange.execute_percent = 80;
+    exchange.odd_segment_percent = 80;
+    exchange.overlap_next[0] = 1'b1;
+    exchange.out_of_order_next[0] = 1'b1;
+    queue_orders(0, 20, 730);
+    wait_cycles(30);
+    exchange.resend_last[0] = 1'b1;
+    run_until_quiet(0, PHASE_LIMIT);
+    exchange.odd_segment_percent = 0;
+    exchange.execute_percent = 0;
+    agree = streams_agree(0, problem);
+    check(agree, $sformatf("directed: streams agree %s", problem));
+    close_all();
+    check(exchange.errors == errors_before, "directed: no violation");
   endtask
 
   // RST both ways and a refused SYN
@@ -803,6 +881,12 @@ module tmq_oe_exchange_selftest;
     inject(built);
     wait_cycles(40);
     check(exchange.errors == errors_before + 1, "violations: new data after a gap, as if an aborted frame had counted");
+
+    errors_before = exchange.errors;
+    payload = zero_message(16, TYPE_NEW);
+    client.send(0, payload);
+    run_until_quiet(0, 2000);
+    check(exchange.errors == errors_before + 1, "violations: NEW of 16 bytes");
 
     errors_before = exchange.errors;
     built = client.frame(0, client.snd_nxt[0], client.rcv_nxt[0], FLAG_ACK, none);
