@@ -727,7 +727,9 @@ package tmq_oe_exchange_pkg;
           (!block_open[s] || parsed.seq != block_iss[s] || block_synced[s] || block_rst_armed[s]);
     endfunction
 
-    // The identification counts every frame of the connection, aborted ones included
+    // The identification counts every frame of the connection, aborted ones included. A SYN
+    // with 0 is taken as a new CONNECT even with the old ISS, since a reset of the block alone
+    // in SYN_SENT leaves nothing else to tell it by.
     protected function void check_id(int s, frame_t parsed, bit aborted);
       bit new_connection;
       new_connection = !aborted && opens_connection(s, parsed);
@@ -738,7 +740,8 @@ package tmq_oe_exchange_pkg;
       end
       if (new_connection) begin
         if (parsed.id != 16'h0) violation(s, $sformatf("first SYN has identification %0d, expected 0", parsed.id));
-      end else if (block_id_valid[s] && parsed.id != block_last_id[s] + 16'h1) begin
+      end else if (block_id_valid[s] && parsed.id != block_last_id[s] + 16'h1 &&
+                   !((parsed.flags & FLAG_SYN) != 0 && parsed.id == 16'h0)) begin
         violation(s, $sformatf("identification %0d follows %0d", parsed.id, block_last_id[s]));
       end
       block_last_id[s] = parsed.id;
