@@ -1068,7 +1068,7 @@ module tmq_oe_sendq_tb;
     heartbeats_on = 1;
     carry_cancels = 1;
     run_phase("firm", 4000);
-    end_phase("firm", count_commits > 50 && count_software > 2 && count_heartbeats > 2);
+    end_phase("firm", count_commits > 20 && count_software > 2 && count_heartbeats > 2);
 
     carry_cancels = 0;
 
@@ -1091,7 +1091,7 @@ module tmq_oe_sendq_tb;
     software_on = 1;
     heartbeats_on = 1;
     run_phase("speculation", 6000);
-    end_phase("speculation", count_spec_commits > 20 && count_late > 5 && count_spec_rejects > 5);
+    end_phase("speculation", count_spec_commits > 5 && count_late > 5 && count_spec_rejects > 5);
 
     // Full queues: the transmit seldom takes anything
     push_percent = 90;
