@@ -585,4 +585,89 @@ package tmq_oe_pkg;
     return value;
   endfunction
 
+  // Session, transmit and receive
+
+  // Segment kinds in the transmit unit's order of priority
+  typedef enum logic [2:0] {
+    SEGMENT_RST        = 3'd0,
+    SEGMENT_SYN        = 3'd1,
+    SEGMENT_ACK        = 3'd2,
+    SEGMENT_RETRANSMIT = 3'd3,
+    SEGMENT_FIN        = 3'd4,
+    SEGMENT_DATA       = 3'd5,
+    SEGMENT_HEARTBEAT  = 3'd6,
+    SEGMENT_PROBE      = 3'd7
+  } segment_kind_e;
+
+  // What a session wants to send, session unit to transmit, held until the transmit unit takes
+  // it at a frame boundary. Heartbeats reach the transmit unit as firm messages of the send
+  // queue, so SEGMENT_HEARTBEAT is the segment that carries one alone.
+  typedef struct packed {
+    logic                rst;
+    logic [SEQ_W-1:0]    rst_seq;
+    logic [SEQ_W-1:0]    rst_ack;
+    logic                rst_with_ack;
+    logic                syn;
+    logic                ack;
+    logic                retransmit;
+    logic                fin;
+    logic                data;
+    logic                probe;
+    // Sequence numbers and the bytes new data and retransmission may use
+    logic [SEQ_W-1:0]    snd_nxt;
+    logic [SEQ_W-1:0]    snd_max;
+    logic [SEQ_W-1:0]    snd_una;
+    logic [15:0]         new_limit;
+    logic [15:0]         retransmit_limit;
+    logic [15:0]         mss;
+    // Fields of every segment
+    logic [SEQ_W-1:0]    rcv_nxt;
+    logic [WINDOW_W-1:0] window;
+    logic [15:0]         ip_id;
+  } session_want_t;
+
+  // A segment as the transmit unit starts it, and its end
+  typedef struct packed {
+    logic                 valid;
+    logic [SESSION_W-1:0] session;
+    segment_kind_e        kind;
+    logic                 speculative;
+    logic [SEQ_W-1:0]     seq;
+    logic [15:0]          length;
+    logic [5:0]           flags;
+  } segment_start_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [SESSION_W-1:0] session;
+    logic                 commit;
+  } segment_end_t;
+
+  // A received segment that passed every check, receive unit to session unit, at the frame's
+  // end. The receive unit has already trimmed it against the session's rcv_nxt and window.
+  typedef struct packed {
+    logic                 valid;
+    logic [SESSION_W-1:0] session;
+    logic [5:0]           flags;
+    logic [SEQ_W-1:0]     seq;
+    logic [SEQ_W-1:0]     ack;
+    logic [WINDOW_W-1:0]  window;
+    // Payload length in the frame, and the bytes kept from rcv_nxt on
+    logic [15:0]          length;
+    logic [15:0]          kept;
+    // The segment is acceptable by the standard test against rcv_nxt and the window
+    logic                 acceptable;
+    logic                 mss_valid;
+    logic [15:0]          mss;
+  } segment_summary_t;
+
+  // What the receive unit needs of each session to match, trim and place payload
+  typedef struct packed {
+    tcp_state_e          state;
+    logic [SEQ_W-1:0]    rcv_nxt;
+    logic [WINDOW_W-1:0] window;
+    // Receive ring bytes committed since the connection started, where rcv_nxt's byte goes
+    logic [SEQ_W-1:0]    committed;
+  } session_receive_t;
+
 endpackage
