@@ -3933,7 +3933,9 @@ Send queues and segments
 Each session has a send queue of ``queue_depth`` message descriptors in request order. A request
 is taken at the port only when the queue of the session that its instrument's record names has a
 free entry that no earlier request in the block has reserved. A request for a full session
-therefore holds the port, and every request behind it waits. Software can take a stuck session
+therefore holds the port, and every request behind it waits. Two entries of every queue are kept
+for one software message and one heartbeat, so order messages fill at most ``queue_depth`` - 2
+entries, and a heartbeat that falls due while one is still queued is not queued twice. Software can take a stuck session
 out with ORDERS_OFF, which answers every order message still queued for it with a SESSION_DOWN
 reject and lets later requests for it be rejected at once.
 
