@@ -384,3 +384,119 @@ The reviewer also recomputed the gate's budgets. The product's final sum, its sa
 threshold chained in one cycle came to about 2.4 ns, so the product is finished
 one cycle earlier and the compare and thresholds take the next cycle, still within the latency
 target. No credit deadlock was found with the quote engine as the source.
+
+Order-entry engine
+------------------
+
+The order-entry engine's plan was reviewed in the same way, by one reviewer with only the
+requirements and the plan, before its RTL was written. The plan contains each fix below, and so
+does the chapter "Order-entry engine" of the interface specification. Each case has a directed
+test in the block's top-level list (``make test-oe``), named in the last column, that
+reproduces it at the ports and judges every ack, fill and committed message by the block's
+reference model and the exchange model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - O1
+     - A NEW bid and a NEW ask of instrument 9 are taken back to back. The ask's event reads
+       row 9 before the bid's update is written and writes the row back with the stale bid
+       half, so the bid stays in flight for good and every later bid request, its cancel
+       included, is rejected IN_FLIGHT. An interlock of one side does not help, since the row
+       is read two stages before it is written.
+     - high
+     - Every event sees the row as left by every earlier event of its instrument, whatever the
+       kind and side, by whole-row forwarding from every stage between the read and the
+       write-back.
+     - ``oe_review_o1``
+   * - O2
+     - A NEW's speculative frame is on the wire when software writes ORDERS_OFF. The flush
+       answers it SESSION_DOWN, held for its verdict, the pass arrives, the frame commits and
+       the held answer is released. The order is live at the exchange while the source
+       believes it dead, and its next NEW opens a second one.
+     - high
+     - At ORDERS_OFF a new-data frame of the session on the wire is aborted at its last beat
+       before the flush, so no flushed message commits. Software messages and heartbeats in it
+       stay queued.
+     - ``oe_review_o2``
+   * - O3
+     - An RST closes session 1 and its sweep runs for many cycles under traffic. Software
+       reconnects and a NEW for instrument 900 goes out on the new connection, and the sweep
+       then reaches row 900 and answers SESSION_LOST, orphaning a live order. A request that
+       passed the open check at the port just before the close is queued after the flush and
+       sent on the next connection.
+     - high
+     - The session check is made when the request reaches its queue, and CONNECT is refused
+       until the session's sweep has ended.
+     - ``oe_review_o3``
+   * - O4
+     - A NEW for instrument 5 is taken on session 0 in cycle r. In cycle r + 1 software's write
+       moving instrument 5 to session 2 reads the row before the NEW's update and is accepted.
+       The NEW goes on session 0 and the later cancel on session 2, where it is unknown, so
+       the bid rests unseen.
+     - high
+     - Whole-row forwarding covers instrument writes, the request port takes nothing while an
+       instrument write is in the pipeline, and a request carries the session chosen at the
+       port. The write is refused because the side is in flight.
+     - ``oe_review_o4``
+   * - O5
+     - The source holds the ack port off. The report FIFO fills, then the receive ring, and the
+       window closes. When it reopens session 1 has nothing to send, and the exchange's
+       zero-length probe below rcv_nxt is trimmed and dropped without an ACK, so acks and fills
+       of the session stall until a heartbeat, or the exchange drops the connection.
+     - high
+     - Every unacceptable segment that is not an RST is answered with an ACK, and a window
+       that grows from below the MSS to the MSS or more owes a pure ACK.
+     - ``oe_review_o5``
+   * - O6
+     - With the verdict port on, every request brings a verdict event into the order pipeline
+       and verdicts outrank requests, so requests settle at one every two cycles.
+     - medium
+     - A pass verdict does not enter the pipeline. It marks its queued message firm and
+       releases held answers. A reject reaches the pipeline only as the removal of its
+       message.
+     - ``oe_review_o6``
+   * - O7
+     - Sixty NEWs wait on one session. The IP length is due at the third beat and the TCP
+       checksum at the seventh, but the messages' sums sit one per queue entry behind a busy
+       read port, so either a gap of about 60 cycles or small batches miss the transmit
+       target.
+     - medium
+     - Each session keeps running byte-count and checksum prefixes over its firm messages, and
+       a batch's length and sum are the difference of two prefixes.
+     - ``oe_review_o7``
+   * - O8
+     - After a reset of the source alone, its NEW for a side that the table holds live is sent.
+       The ACCEPTED overwrites the live token and the earlier order is orphaned at the
+       exchange.
+     - medium
+     - A new for a side that is live is rejected LIVE.
+     - ``oe_review_o8``
+   * - O9
+     - The 21-bit count of a side wraps after 2,097,152 orders, which a busy side reaches within
+       a trading day, against a rule that tokens are never reused in a session.
+     - medium
+     - The protocol's rule is that a token is never reused while an order or request with it
+       is open on the session, and the wrap is stated.
+     - ``oe_review_o9``
+   * - O10
+     - An instrument write in the first cycle after reset reads a row that the reset sweep has
+       not written, gets OKAY, and is then overwritten with disabled.
+     - medium
+     - Instrument writes and commands get SLVERR until the reset sweep ends.
+     - ``oe_review_o10``
+   * - O11
+     - The verdict port enable is cleared while a self-made answer waits for its verdict. The
+       report FIFO's head is held for good and every ack and fill stops.
+     - medium
+     - A change of the verdict port enable gets SLVERR while any request waits for its
+       verdict.
+     - ``oe_review_o11``
+
+The reviewer found O6 and O7 by recomputing the budgets.
