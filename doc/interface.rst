@@ -3709,7 +3709,8 @@ messages inside the payload are little-endian.
    * - 18 to 19
      - Identification
      - The session's frame counter, which counts every frame that the block starts for the
-       session, aborted frames included, from 0 at CONNECT
+       session, aborted frames and RSTs included. CONNECT sets it to 0, so the first SYN of a
+       connection carries 0.
    * - 20 to 21
      - Flags, fragment offset
      - 0x4000 (DF)
@@ -3739,10 +3740,11 @@ messages inside the payload are little-endian.
      - 0x50, or 0x60 in a SYN
    * - 47
      - Flags
-     - ACK on every segment but the first SYN, PSH with data, SYN, FIN and RST as sent
+     - ACK on every segment but the first SYN and an RST that answers a segment with ACK,
+       PSH exactly on segments with payload, SYN, FIN and RST as sent
    * - 48 to 49
      - Window
-     - The receive window (`Order-entry receive`_)
+     - The receive window (`Order-entry receive`_), 0 in an RST
    * - 50 to 51
      - Checksum
      - Over the pseudo-header, the TCP header and the payload
@@ -3751,7 +3753,7 @@ messages inside the payload are little-endian.
      - 0
    * - 54 to 57
      - MSS option, SYN only
-     - Kind 2, length 4, the session's MSS register
+     - Kind 2, length 4, the session's MSS register, or 64 when the register is below 64
 
 The payload starts at byte 54 (58 in a SYN, which carries none). A frame shorter than 60 bytes
 is padded with zero bytes to 60, and the padding is outside the IP total length. A received frame
@@ -3969,7 +3971,9 @@ Retransmission is go-back-N. On a retransmission timeout, or on the third duplic
 is set back to snd_una rounded down to a multiple of 8, and the session resends from its ring up
 to snd_max, in segments of at most the MSS, before new data may go. Bytes that the peer already
 holds may be sent again. A retransmitted segment is read from the ring, so it carries exactly the
-committed bytes. A decision that moves snd_nxt takes effect at the next frame boundary, and a
+committed bytes. It starts and ends on a word, but it may split a message. New data is sent only
+within the window last taken from the peer, while a retransmission resends up to snd_max even
+when the peer has since moved its window's right edge to the left. A decision that moves snd_nxt takes effect at the next frame boundary, and a
 segment on the wire when it is made still commits: snd_max advances, and snd_nxt stays where the
 decision put it.
 
