@@ -3958,8 +3958,8 @@ between frames.
 New data
 ^^^^^^^^
 
-New data may go only when snd_max + length - snd_una is at most ``tx_ring_bytes`` and snd_max +
-length is at most snd_una + the peer's window. Its words are written into the transmit ring as
+New data may go only when snd_nxt equals snd_max (no resend is under way), snd_max + length -
+snd_una is at most ``tx_ring_bytes`` and snd_max + length is at most snd_una + the peer's window. Its words are written into the transmit ring as
 the beats leave, and they count only once the segment commits. A commit advances snd_max by the
 segment's length and moves the committed messages out of the queue. An aborted segment changes
 neither, and its words in the ring are overwritten by the next segment.
@@ -3969,13 +3969,19 @@ Retransmission
 
 Retransmission is go-back-N. On a retransmission timeout, or on the third duplicate ACK, snd_nxt
 is set back to snd_una rounded down to a multiple of 8, and the session resends from its ring up
-to snd_max, in segments of at most the MSS, before new data may go. Bytes that the peer already
+to snd_max, in segments of at most the MSS, before new data may go. A resent segment ends on the
+last whole word at or below snd_una plus the peer's window, and when not even one word fits,
+the window probe is the only segment the session sends. Bytes that the peer already
 holds may be sent again. A retransmitted segment is read from the ring, so it carries exactly the
 committed bytes. It starts and ends on a word, but it may split a message. New data is sent only
 within the window last taken from the peer, while a retransmission resends up to snd_max even
-when the peer has since moved its window's right edge to the left. A decision that moves snd_nxt takes effect at the next frame boundary, and a
-segment on the wire when it is made still commits: snd_max advances, and snd_nxt stays where the
-decision put it.
+when the peer has since moved its window's right edge to the left. A decision that moves snd_nxt back is kept pending and takes effect at the next frame boundary,
+before the segment choice of that boundary, with snd_una as it stands then. A segment on the wire
+when the decision is made still commits and advances snd_max by its length, but it does not
+advance snd_nxt. A commit otherwise sets snd_nxt to the larger of snd_nxt and the segment's end.
+An ACK that takes snd_una past snd_nxt pulls snd_nxt up to snd_una rounded down to its word, so
+snd_una rounded down to its word, snd_nxt and snd_max never fall out of that order. A FIN that
+must be sent again goes on the last resent data segment when it fits in it.
 
 Order-entry sessions
 ~~~~~~~~~~~~~~~~~~~~
@@ -4010,7 +4016,7 @@ does not allow is refused with SLVERR and does nothing.
        the state becomes FIN_WAIT_1 or LAST_ACK.
    * - ABORT
      - every state but CLOSED
-     - An RST with sequence number snd_max at once, then CLOSED
+     - An RST with sequence number snd_nxt at once, then CLOSED
    * - ORDERS_ON
      - ESTABLISHED
      - Orders may be queued on the session
@@ -4024,9 +4030,12 @@ Segment processing
 
 A received segment that passes every check of `Order-entry receive`_ is processed by its
 session as the standard rules for a TCP client with no out-of-order buffer direct. The table
-gives the cases that the tests rely on. In it, an acceptable segment is one whose sequence range
-holds rcv_nxt, or that is empty and starts at rcv_nxt, with the window as the standard rules
-define it.
+gives the cases that the tests rely on. In it, a segment with payload is acceptable when its sequence range holds rcv_nxt within
+the window, and a segment with no payload and no FIN is acceptable when rcv_nxt <= its sequence
+number < rcv_nxt + window (its sequence number equal to rcv_nxt when the window is 0). A payload
+segment that starts beyond rcv_nxt inside the window is not acceptable, but its ACK and window
+fields are still processed before it is dropped and answered with an ACK. Pure ACKs and RSTs that
+the block sends carry snd_nxt as their sequence number unless the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -4066,7 +4075,8 @@ define it.
      - Pure ACK owed at once, segment dropped
    * - Synchronized
      - ACK beyond snd_max
-     - Pure ACK owed, segment dropped
+     - Pure ACK owed, segment dropped. snd_una, the window and the duplicate count are not
+       changed.
    * - Synchronized
      - ACK above snd_una up to snd_max
      - snd_una = ACK, duplicate count 0, timer restarted (stopped when snd_una = snd_max),
@@ -4131,13 +4141,18 @@ tick occurs and every timer stands still.
      - Started by kept payload. At expiry a pure ACK is owed unless a segment has carried the
        acknowledgment already. With DELAYED_ACK 0 the ACK is owed at once.
    * - Persist
-     - Runs while the peer's window is 0 and data waits. Every PERSIST ticks a probe is sent:
-       a segment with no payload and sequence number snd_una - 1.
+     - Runs while the peer's window is 0 and data waits (a queued message, or snd_nxt below
+       snd_max). Every PERSIST ticks a probe is sent: a segment with no payload and sequence
+       number snd_una - 1, which the peer answers with an ACK of its window.
    * - Heartbeat
      - In ESTABLISHED, restarted by every segment that carries data. At expiry a HEARTBEAT
        message is queued as a firm message (HEARTBEATS_OUT).
    * - TIME_WAIT
      - Started on entry to TIME_WAIT. At expiry the session goes to CLOSED.
+   * - FIN_WAIT_2
+     - Started on entry to FIN_WAIT_2 with the TIME_WAIT setting. At expiry the session sends
+       an RST and is closed and lost (last error FIN_TIMEOUT), so a peer that vanishes after
+       acknowledging the FIN does not hold the session for good.
 
 Session end
 ^^^^^^^^^^^
@@ -4208,7 +4223,7 @@ frame that fails leaves rcv_nxt and the ring's committed bytes as they were.
 
 The receive ring holds the committed bytes not yet decoded. The window that the block advertises
 is the ring's free space, ``rx_ring_bytes`` minus the bytes committed and not decoded, so the
-window's right edge never moves left. When the window grows from below the MSS to the MSS or
+window's right edge never moves left. When the window grows from below the smaller of the MSS and ``rx_ring_bytes`` to that value or
 more, the session owes a pure ACK (a window update), so a peer stopped by a closed window
 resumes without waiting for a probe.
 
@@ -4254,8 +4269,9 @@ Order-entry latency and rates
      - one beat every cycle, back-to-back minimum frames, nothing dropped while the report
        ports are ready
    * - Transmit
-     - back-to-back frames with at most one idle cycle between them, full MSS segments when
-       messages wait
+     - back-to-back new-data frames with at most one idle cycle between them, full MSS
+       segments when messages wait. A resent segment is first read from the ring, one word a
+       cycle, so it may follow the frame before it after as many idle cycles as it has words.
    * - Requests
      - one a cycle taken while the session queues have room
 
@@ -4398,7 +4414,9 @@ write, then a request.
    * - ORDERS_OFF with messages queued or waiting for verdicts
      - A new-data frame of the session on the wire is aborted at its last beat. A last beat
        first offered two or more cycles after the write's handshake carries abort, and one
-       offered in the next cycle may or may not. Every order
+       offered in the next cycle may or may not. A last beat already offered without abort
+       keeps it while the MAC holds ready low, so that frame commits, and its messages are
+       not flushed but answered by the exchange. Every order
        message of the session still queued is removed and answered SESSION_DOWN, held while
        its verdict is unknown. Requests still inside the block are rejected SESSION_DOWN at
        the queue.
@@ -4521,7 +4539,7 @@ Offset  Name             Access  Reset  Function
 
 TCP states are 0 CLOSED, 1 SYN_SENT, 2 ESTABLISHED, 3 FIN_WAIT_1, 4 FIN_WAIT_2, 5 CLOSING,
 6 TIME_WAIT, 7 CLOSE_WAIT and 8 LAST_ACK. Last errors are 0 none, 1 reset by the peer, 2
-retransmission retries, 3 SYN retries, 4 protocol error and 5 aborted.
+retransmission retries, 3 SYN retries, 4 protocol error, 5 aborted and 6 FIN timeout.
 
 Refused writes
 ^^^^^^^^^^^^^^
