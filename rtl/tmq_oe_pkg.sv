@@ -304,7 +304,8 @@ package tmq_oe_pkg;
     ERROR_RETRIES     = 4'd2,
     ERROR_SYN_RETRIES = 4'd3,
     ERROR_PROTOCOL    = 4'd4,
-    ERROR_ABORTED     = 4'd5
+    ERROR_ABORTED     = 4'd5,
+    ERROR_FIN_TIMEOUT = 4'd6
   } session_error_e;
 
   // Global settings, configuration to every unit
