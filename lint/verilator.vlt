@@ -35,10 +35,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tmq_risk_state.sv" -match "*'commit_inst
 // The gate's reference model class is kept in its package, as the builder's model is
 lint_off -rule DECLFILENAME -file "*dv/risk/model/tmq_risk_model_pkg.sv" -match "*CLASS name: 'tmq_risk_model'"
 
-// The gate's scoreboard steps the model and the ready monitor marks the sweep done in it, both
-// at the clock edge
-lint_off -rule MULTIDRIVENPROC -file "*dv/risk/tb/tmq_risk_tb.sv" -match "*'model'"
-
 // The builder's tests read the AXI master's last read cycle, and the gate's tests do not
 lint_off -rule UNUSEDSIGNAL -file "*dv/common/tmq_axi_lite_master.sv" -match "*'last_read_cycle'"
 

@@ -442,6 +442,19 @@ module tmq_risk_tb;
     bit                      ready[STREAMS];
     logic    [PAYLOAD_W-1:0] data [STREAMS];
     if (rst_ni && model != null) begin
+      // Mark the sweep over in the model before this edge's write responses are judged. This
+      // stays in the scoreboard's process, so that every simulator takes the two in this order.
+      if (!ready_seen) begin
+        if (req_in_ready || ack_in_ready || fill_in_ready) begin
+          ready_seen = 1'b1;
+          ready_cycle = cycle;
+          model.initialized = 1'b1;
+        end else if (cycle > READY_LIMIT && !ready_late_reported) begin
+          ready_late_reported = 1'b1;
+          fail($sformatf("input ready still low in cycle %0d after reset", cycle));
+        end
+      end
+
       valid = '{req_out_valid, ack_out_valid, fill_out_valid};
       ready = '{req_out_ready, ack_out_ready, fill_out_ready};
       data  = '{PAYLOAD_W'(req_out), PAYLOAD_W'(ack_out), PAYLOAD_W'(fill_out)};
@@ -514,16 +527,6 @@ module tmq_risk_tb;
         fail($sformatf("AXI ready in cycle %0d after reset", cycle));
       end
       if (awready != wready) fail("s_axi_awready and s_axi_wready differ");
-      if (!ready_seen) begin
-        if (req_in_ready || ack_in_ready || fill_in_ready) begin
-          ready_seen = 1'b1;
-          ready_cycle = cycle;
-          model.initialized = 1'b1;
-        end else if (cycle > READY_LIMIT && !ready_late_reported) begin
-          ready_late_reported = 1'b1;
-          fail($sformatf("input ready still low in cycle %0d after reset", cycle));
-        end
-      end
     end
   end
 
