@@ -524,5 +524,44 @@ mutants:
 	TMQ_BOOK_SIM="$(BOOK_SIM)" TMQ_RISK_SIM="$(RISK_SIM)" \
 	  $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) $(MUTANT_IDS)
 
+# Protocol models, run outside CI. A model passes only when its checker exits 0 within the limit
+# and its summary says that no error was found, so a run cut short by the limit fails.
+MODELS := tmq_oe_messages tmq_oe_transmit
+RUMUR ?= rumur
+MODEL_CC ?= cc -O2 -mcx16 -pthread
+MODEL_THREADS ?= 2
+MODEL_LIMIT ?= 300
+
+.PHONY: model
+
+model:
+	@command -v $(RUMUR) > /dev/null || { echo "model: installing rumur"; \
+	  apt-get install -y rumur || { apt-get update && apt-get install -y rumur; }; }
+	@mkdir -p $(BUILD)/model
+	@status=0; for name in $(MODELS); do \
+	  log=$(BUILD)/model/$$name.log; \
+	  echo "model: $$name generating and compiling the checker"; \
+	  if ! $(RUMUR) --threads $(MODEL_THREADS) --colour off --deadlock-detection stuck \
+	      --output $(BUILD)/model/$$name.c model/$$name.m \
+	    || ! $(MODEL_CC) -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c; then \
+	    echo "model: $$name FAILED to build"; status=1; continue; \
+	  fi; \
+	  echo "model: $$name checking, limit $(MODEL_LIMIT) s"; \
+	  start=$$(date +%s); \
+	  timeout $(MODEL_LIMIT) $(BUILD)/model/$$name > $$log 2>&1 && code=0 || code=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  explored=$$(grep -E '^\s*[0-9]+ states, [0-9]+ rules fired in [0-9]+s\.' $$log | tail -n 1 | sed 's/^\s*//' || true); \
+	  if [ $$code -eq 124 ]; then \
+	    echo "model: $$name FAILED, still running at the $(MODEL_LIMIT) s limit"; status=1; \
+	  elif [ $$code -eq 0 ] && grep -q 'No error found' $$log && ! grep -q 'error(s) found' $$log \
+	      && [ -n "$$explored" ]; then \
+	    echo "model: $$name passed, $$explored ($$seconds s wall)"; \
+	  else \
+	    echo "model: $$name FAILED with exit $$code, trace in $$log"; \
+	    grep -A 3 'error trace for the error' $$log || tail -n 20 $$log; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
 clean:
 	rm -rf $(BUILD)
