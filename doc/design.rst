@@ -2856,3 +2856,139 @@ verdicts, full queues, orders-off and loss under traffic, everything at once wit
 on the removal events, and reset in mid-traffic with a push in the first cycle after reset.
 The unit passes the lint targets and the elaboration check for latches, loops and undriven nets
 on its own. It has not been synthesized or timed.
+
+Protocol models
+~~~~~~~~~~~~~~~
+
+The engine's TCP ordering and replay rules are checked in two Murphi models in ``model/``,
+written before the session, transmit, buffer and receive RTL. ``make model`` runs both outside
+CI. It installs rumur from the distribution's packages when ``rumur`` is missing, generates each
+checker into ``build/model``, compiles it with ``cc -O2 -mcx16 -pthread``, and runs it on two
+threads under a 300 s limit. A model passes only when its checker exits 0 within the limit and
+its summary says that no error was found. An error, a failed invariant, a deadlock, a non-zero
+exit or a run cut off by the limit fails the target. Deadlock means a state with no rule
+enabled, and each model has an explicit rule for its final state.
+
+The messages model (``tmq_oe_messages.m``) holds the block's TCP client and the exchange's TCP
+as two end points over a network bag, with one session. The client connects, retries its SYN,
+sends speculative and firm new data, commits or aborts at the last beat, resends go-back-N from
+snd_una, sends zero-length persist probes at snd_una - 1, owes window updates, closes with a FIN
+from either side, and ends with an RST at its retry limit or its FIN_WAIT_2 timer. The exchange
+is a standard TCP server with go-back-N, a one-word window that its application closes and
+reopens, and standard one-word probes. Every segment that a state does not expect is either
+given the block's standard handling (an ACK for an unacceptable segment, a SYN on a
+synchronized session or an ACK beyond snd_max, an RST from CLOSED) or is an explicit error rule.
+
+.. list-table:: Model sizes
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Parameter
+     - Messages model
+     - Transmit model
+   * - Sessions
+     - 1
+     - 1
+   * - Client messages
+     - 2, one word each
+     - 3, one word each
+   * - Exchange messages
+     - 1 word
+     - none (ACKs only)
+   * - Sequence space
+     - SYN, 2 words and FIN each way, counted in words
+     - 3 words of 2 bytes each, so that an ACK can end mid-word
+   * - Segment size
+     - 1 word
+     - 2 words
+   * - Network bag
+     - 2 segments, any order, 1 loss per run
+     - none, the peer's ACKs are inputs
+   * - Windows and rings
+     - exchange window 1 word, client receive ring 1 word
+     - peer window 0 to 4 bytes, transmit ring 2 words
+   * - Retries
+     - 1 before the RST
+     - not modelled
+
+The messages model checks that the exchange receives exactly the committed messages, in order,
+and never an aborted one. It checks that the exchange never acknowledges beyond the client's
+snd_max, that snd_una <= snd_nxt <= snd_max, and that a graceful close on both sides leaves both
+streams delivered whole with every request settled. Every word that either side takes is
+compared with the sender's committed stream, so the client's receive side is checked in the same
+way.
+
+The transmit model (``tmq_oe_transmit.m``) runs one rule per clock cycle. Its inputs are the
+MAC's ready and at most one of a verdict, a request, ORDERS_OFF, a retransmission timeout, a
+persist expiry or an ACK with any number from snd_una up and any window. At each frame boundary
+it applies a pending move back of snd_nxt and picks the segment in the order pure ACK,
+retransmission, new data, probe. A frame then goes out beat by beat, two header beats and one
+beat per word. A retransmission first reads its words from the ring into the staging buffer, one
+a cycle. New-data words are written into the ring as their beats leave. The abort flag is fixed
+when the last beat is first offered, and the commit or abort happens when that beat is taken.
+The model checks that every retransmitted word equals the committed stream at its sequence
+number, and that no unacknowledged ring word is overwritten. It also checks that
+(snd_una rounded down to its word) <= snd_nxt <= snd_max, that a commit advances snd_max by
+exactly the segment's length, and that no flushed or settled message is ever committed.
+From every state it also checks that all committed data can still be acknowledged and that
+every request can still settle.
+
+The two runs of ``make model`` gave these figures on the project's two-core machine.
+
+.. list-table:: Model results
+   :header-rows: 1
+   :widths: 30 25 25 20
+
+   * - Model
+     - States
+     - Rules fired
+     - Time
+   * - ``tmq_oe_messages``
+     - 8,036,426
+     - 37,786,071
+     - 128 s
+   * - ``tmq_oe_transmit``
+     - 505,608
+     - 31,199,546
+     - 90 s
+
+Both models passed. The rules decided while writing them belong in the interface
+specification. The transmit model found that the orders-off rule of the design review, applied
+as written, fails when the last beat is already offered. A speculative NEW gets its pass
+verdict before its last beat, so the last beat is offered without abort. The MAC holds ready low
+on that beat, and ORDERS_OFF is written in that cycle. The abort flag can no longer change, so
+the frame commits a message that the flush has already answered with SESSION_DOWN. The rule is
+therefore that ORDERS_OFF aborts only a new-data frame whose last beat has not yet been offered.
+A frame already offered without abort commits, and its messages are not flushed. The messages
+model found that a session in FIN_WAIT_2 waits for good when the exchange's RST is lost, so
+FIN_WAIT_2 has a timer that ends the session with an RST as lost. Each case is a directed test
+of the block.
+
+The messages model had to be cut down to finish within the limit, and these cases are left
+out of it:
+
+- A retransmission timeout while segments are still in flight. Timeouts fire only with the
+  network empty, so spurious timeouts are not covered.
+- More than one loss per run, and duplication by the network. Duplicates still come from
+  retransmission.
+- The ABORT command and an RST from the exchange at an arbitrary time. RSTs come only from the
+  retry limit, the FIN_WAIT_2 timer and a closed end point.
+- Segments of more than one word, and so the trimming of a segment that straddles rcv_nxt or
+  the window's edge.
+- Requests arriving after the connection opens, and ORDERS_OFF. Both requests are queued at
+  once, and orders-off is checked in the transmit model.
+- The exchange's delayed ACK (it acknowledges at once), and the standard check on which
+  segment last updated the window. The window is taken from every acceptable segment that
+  acknowledges snd_una, which only adds behaviours.
+- Reconnection, sequence wrap and old duplicates from an earlier connection. A SYN-ACK that
+  does not acknowledge the SYN therefore cannot arise, and it is an error rule that never
+  fires.
+- Liveness. A check that committed data can always still be acknowledged made the run far
+  longer than the limit, so only deadlock is checked.
+
+The transmit model leaves out the choice of RST, SYN, FIN and heartbeat frames, the retry limit,
+more than one session, and the round robin between sessions. Each 8-byte word is modelled as two
+bytes, which is enough for an ACK to end mid-word. The model also shows that a retransmission
+leaves one idle cycle per word staged before its first beat, because the staging read precedes
+the frame. The transmit target of at most one idle cycle between frames can therefore hold only
+for new-data frames.
