@@ -9,6 +9,9 @@ rtl/tmq_oe_config.sv
 rtl/tmq_oe_buffers.sv
 rtl/tmq_oe_decode_fifo.sv
 rtl/tmq_oe_decode.sv
+rtl/tmq_oe_orders_reports.sv
+rtl/tmq_oe_orders_pipe.sv
+rtl/tmq_oe_orders.sv
 rtl/tmq_oe_sendq_query.sv
 rtl/tmq_oe_sendq_stream.sv
 rtl/tmq_oe_sendq.sv

@@ -586,6 +586,70 @@ package tmq_oe_pkg;
     return value;
   endfunction
 
+  // Orders unit
+
+  // Counter events of the orders unit, one cycle each
+  typedef struct packed {
+    logic               verdict_mismatch;
+    logic               unmatched;
+    logic               exchange_cancel;
+    logic [REASONS-1:0] rejects;
+  } orders_counts_t;
+
+  // Events of the order pipeline
+  typedef enum logic [2:0] {
+    ORDERS_IDLE    = 3'd0,
+    ORDERS_ANSWER  = 3'd1,
+    ORDERS_SWEEP   = 3'd2,
+    ORDERS_REMOVAL = 3'd3,
+    ORDERS_WRITE   = 3'd4,
+    ORDERS_REQUEST = 3'd5
+  } orders_event_e;
+
+  // One pipeline event. The session is the request's from the port, the answer's, or the
+  // swept one; count is the answer's or the removed message's token count.
+  typedef struct packed {
+    logic                 valid;
+    orders_event_e        kind;
+    logic                 row;
+    logic [INSTR_W-1:0]   instrument;
+    side_e                side;
+    logic [SLOT_W-1:0]    slot;
+    logic [SESSION_W-1:0] session;
+    req_kind_e            request;
+    logic                 malformed;
+    logic [PRICE_W-1:0]   price;
+    logic [QTY_W-1:0]     quantity;
+    logic [7:0]           msg_type;
+    logic [7:0]           reason;
+    logic [COUNT_W-1:0]   count;
+    logic                 leaves_zero;
+    token_t               token;
+    msg_kind_e            message;
+    instrument_t          record;
+    logic                 verdict_known;
+    logic                 verdict_pass;
+    logic [VSEQ_W-1:0]    vseq;
+  } orders_event_t;
+
+  // Mark an event's verdict known when it is taken in this cycle
+  function automatic orders_event_t orders_observe(orders_event_t event_in,
+                                                   verdict_event_t verdict);
+    orders_event_t result;
+    result = event_in;
+    if (!event_in.verdict_known && verdict.valid && verdict.vseq == event_in.vseq) begin
+      result.verdict_known = 1'b1;
+      result.verdict_pass  = verdict.pass;
+    end
+    return result;
+  endfunction
+
+  // Both tables' records of one instrument, forwarded whole along the pipeline
+  typedef struct packed {
+    instrument_t instrument;
+    order_row_t  order;
+  } orders_row_t;
+
   // Session, transmit and receive
 
   // Segment kinds in the transmit unit's order of priority
