@@ -15,3 +15,6 @@ rtl/tmq_oe_orders.sv
 rtl/tmq_oe_sendq_query.sv
 rtl/tmq_oe_sendq_stream.sv
 rtl/tmq_oe_sendq.sv
+rtl/tmq_oe_tx_stage.sv
+rtl/tmq_oe_tx_beats.sv
+rtl/tmq_oe_tx.sv
