@@ -2992,3 +2992,279 @@ bytes, which is enough for an ACK to end mid-word. The model also shows that a r
 leaves one idle cycle per word staged before its first beat, because the staging read precedes
 the frame. The transmit target of at most one idle cycle between frames can therefore hold only
 for new-data frames.
+
+Order-entry transmit
+~~~~~~~~~~~~~~~~~~~~
+
+The transmit unit (``tmq_oe_tx``) picks one segment at each frame boundary, builds its
+Ethernet, IPv4 and TCP headers and checksums, streams its payload from the send queue or from
+the retransmission staging buffer, decides commit or abort at the last beat, and drives the MAC
+transmit port. The header beats and checksums sit in ``tmq_oe_tx_beats`` and the resend staging
+in ``tmq_oe_tx_stage``. One frame is open at a time, and its first beat leaves in the cycle after
+the choice.
+
+.. list-table:: Transmit unit ports
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Port
+     - Dir
+     - Function
+   * - ``global_cfg_i``, ``session_cfg_i``
+     - in
+     - Speculation enable, the block's MAC and IP address, TTL, and each session's peer
+       addresses, ports, ISS and MSS register
+   * - ``want_i``
+     - in
+     - What each session wants to send (``session_want_t``)
+   * - ``segment_start_o``
+     - out
+     - One-cycle report of the segment the unit started, three cycles after its choice
+   * - ``segment_end_o``
+     - out
+     - One-cycle report in the cycle the last beat is taken, with commit or abort
+   * - ``tx_status_i``, ``tx_query_o``, ``tx_answer_i``, ``tx_sum_i``
+     - in, out, in, in
+     - Send queue status per session, batch query, answer and payload sum
+   * - ``tx_frame_verdict_i``
+     - in
+     - Verdict of the open send queue frame's message, with a broadcast of the same cycle
+   * - ``tx_word_valid_i``, ``tx_word_ready_o``, ``tx_word_i``, ``tx_word_last_i``
+     - in, out, in, in
+     - Payload words of the open batch
+   * - ``tx_commit_o``, ``tx_abort_o``
+     - out
+     - End of the send queue frame, in the cycle its last beat is taken
+   * - ``ring_write_o``, ``ring_write_session_o``, ``ring_write_address_o``,
+       ``ring_write_data_o``
+     - out
+     - New-data words into the transmit ring, one as each leaves
+   * - ``ring_read_o``, ``ring_read_session_o``, ``ring_read_address_o``, ``ring_read_data_i``
+     - out, out, out, in
+     - Ring reads for the staging buffer, data one cycle after the read
+   * - ``mac_tx_*``
+     - out, in
+     - The MAC transmit port of the block
+   * - ``count_step_o``
+     - out
+     - Steps of the unit's counters, zero for every other counter
+
+The parameter ``STAGE_BYTES`` (default 2,048) sizes the staging buffer and so caps a resent
+segment. At the default the buffer is 256 x 64 bits behind the RAM wrapper.
+
+Segment choice
+^^^^^^^^^^^^^^
+
+In a cycle with no frame open, the unit takes the first kind that any session offers, in the
+order RST, SYN, pure ACK, retransmission, FIN, new data and window probe, and among the
+sessions that offer it the next one round robin after the last session served. A session
+offers only once its constant checksum sums (below) hold its current identification and the
+current TTL.
+
+.. list-table:: Offers and header fields of each kind
+   :header-rows: 1
+   :widths: 16 36 18 30
+
+   * - Kind
+     - Offered when
+     - Sequence number
+     - Flags, acknowledgment, window
+   * - RST
+     - ``rst``
+     - ``rst_seq``
+     - RST, with ACK and ``rst_ack`` when ``rst_with_ack``, window 0
+   * - SYN
+     - ``syn``
+     - ``snd_una``
+     - SYN, acknowledgment 0, MSS option
+   * - Pure ACK
+     - ``ack``
+     - ``snd_nxt``
+     - ACK, ``rcv_nxt``, ``window``
+   * - Retransmission
+     - ``retransmit`` and a staged segment that matches it
+     - ``snd_nxt``
+     - ACK and PSH, with FIN when ``fin`` is set and the segment ends one below ``snd_max``
+   * - FIN
+     - ``fin`` without ``retransmit``
+     - ``snd_nxt``
+     - ACK and FIN
+   * - New data
+     - ``data``, no ``abort_request``, and a firm batch or a speculative message that fits
+     - ``snd_max``
+     - ACK and PSH
+   * - Window probe
+     - ``probe``
+     - ``snd_una`` - 1
+     - ACK
+
+New data uses the limit min(``mss``, ``new_limit``). A firm batch is offered when the firm bytes
+fit the limit or the limit is at least 64 bytes, since a smaller limit might not hold the first
+message. Otherwise, with speculation enabled and no firm bytes, the message that the send queue
+offers for speculation is offered alone when its length fits the limit. The query leaves in the
+cycle after the choice. An answer with no bytes, which a verdict or a flush between the choice
+and the query can cause, still sends the frame as a pure ACK, and the start report then names
+the kind ACK.
+
+The session unit must take a segment end in cycle T into ``want_i`` by cycle T + 1, the next
+possible choice, and must take a segment start report before the frame's last beat. A heartbeat
+is a firm message of the send queue and goes as new data, so the unit never reports the kind
+HEARTBEAT.
+
+Frame beats
+^^^^^^^^^^^
+
+Cycle c is the choice, so the first beat is offered in cycle c + 1. Every later beat waits for
+the one before it to be taken, and the table gives the earliest cycle in which a beat is
+offered with the MAC always ready. The later inputs of a beat always arrive before that cycle,
+so valid never drops inside a frame.
+
+.. list-table:: Beat map
+   :header-rows: 1
+   :widths: 8 12 50 30
+
+   * - Beat
+     - Bytes
+     - Contents
+     - Earliest, and what it waits for
+   * - 0
+     - 0 to 7
+     - Peer MAC, first two bytes of the block's MAC
+     - c + 1, the choice
+   * - 1
+     - 8 to 15
+     - Rest of the block's MAC, EtherType, 0x45, 0
+     - c + 2
+   * - 2
+     - 16 to 23
+     - Total length, identification, 0x4000, TTL, 6
+     - c + 3, the answer of c + 2
+   * - 3
+     - 24 to 31
+     - IP checksum, source IP, first half of the destination IP
+     - c + 4, the IP checksum
+   * - 4
+     - 32 to 39
+     - Rest of the destination IP, ports, upper half of the sequence number
+     - c + 5
+   * - 5
+     - 40 to 47
+     - Lower half of the sequence number, acknowledgment, data offset, flags
+     - c + 6
+   * - 6
+     - 48 to 55
+     - Window, TCP checksum, urgent pointer 0, payload bytes 0 and 1 (SYN: 2, 4)
+     - c + 7, the TCP checksum and payload word 0
+   * - 6 + k
+     - 48 + 8k to 55 + 8k
+     - Bytes 2 to 7 of payload word k - 1, bytes 0 and 1 of word k
+     - c + 7 + k, word k
+   * - last
+     -
+     - Bytes 2 to 7 of the last word with keep 0x3F, or for a frame without payload the MSS
+       value (SYN) or zeros with keep 0x0F
+     -
+
+A frame without payload has 8 beats and is padded to 60 bytes. A frame with n payload words has
+7 + n beats and 54 + 8n bytes. A new-data word is written into the ring at word
+((seq - ISS - 1) mod ``tx_ring_bytes``) / 8 + k of the session in the cycle it is taken for its
+beat, so an aborted frame's words are written too and are overwritten by the next.
+
+Checksums
+^^^^^^^^^
+
+For each session the unit keeps two constant sums, updated every cycle in two stages: the IP
+header's fixed fields, addresses, TTL and identification, and the TCP pseudo-header's
+addresses, protocol and ports with the 20 bytes of the header length. Each stage holds one
+adder tree of at most seven 16-bit terms or one end-around fold. The choice captures the sums
+of its session, with the identification and TTL that they hold.
+
+In cycle c + 1 the sequence and acknowledgment numbers, the window and the SYN option are
+summed with the TCP constant. In cycle c + 2 the answer's length completes the IP checksum and
+the TCP header sum. The send queue's payload sum arrives in cycle c + 4 and is added, the
+carries are folded in cycle c + 5, and the TCP checksum is ready for beat 6 in cycle c + 6. A
+resent segment's sum comes from the staging buffer, and a frame without payload adds 0, both in
+cycle c + 3. Every sum is a plain binary sum until a fold, so no step has more than one carry
+chain, of at most 26 bits in the staging sum and 21 bits elsewhere.
+
+Latency
+^^^^^^^
+
+The send queue offers a message for speculation in the cycle after its push and shows it in the
+firm bytes two cycles after its push. With the orders unit's push in cycle 4 after the request
+handshake, a speculative frame's first beat leaves in cycle 6 and a firm one in cycle 7. The
+next frame is chosen in the cycle after the last beat is taken, so back-to-back frames have
+exactly one idle cycle between them. After a reset the constant sums take two cycles before the
+first choice.
+
+Commit and abort
+^^^^^^^^^^^^^^^^
+
+The abort flag of a new-data frame is decided in the cycle the last beat is first offered: the
+frame aborts if the session's ``abort_request`` is high then or was high earlier in the frame,
+or if the frame is speculative and ``tx_frame_verdict_i`` does not show a pass. The decision is
+held while the MAC holds ready low. Because the send queue's frame verdict includes a verdict
+broadcast of the same cycle, the flag is combinational from that broadcast and the send queue
+status in the beat's first cycle, and registered after it. This path is a timing exception to
+keep in mind at the MAC boundary. It lets a verdict taken at the block's port in any cycle
+before the last beat is first offered decide the frame.
+
+In the cycle the last beat is taken, the unit pulses ``tx_commit_o`` or ``tx_abort_o`` for a
+send queue frame and ``segment_end_o`` for every frame. Frames other than new data always
+commit.
+
+Retransmission staging
+^^^^^^^^^^^^^^^^^^^^^^
+
+Whenever the staging buffer is free, the unit stages the next session (round robin) that wants
+a resend. It captures ``snd_nxt``, ``retransmit_limit`` and ``mss``, sizes the segment as the
+smallest of the two limits and ``STAGE_BYTES`` in whole words, then reads the words from the
+ring one a cycle into the buffer while summing them. The segment is offered once its sum is
+folded, about as many cycles as it has words plus seven, and only while the session still wants
+a resend from the same ``snd_nxt`` with a limit that the segment fits. A stale segment is
+dropped and staged again. While its frame is on the wire, a reader keeps up to four words ahead
+of the beats.
+
+Counters
+^^^^^^^^
+
+The unit steps these counters in the cycle the last beat is taken.
+
+.. list-table:: Counter steps of the transmit unit
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Counter
+     - Step
+   * - TX_FRAMES, TX_BYTES
+     - 1 and the frame's bytes with padding, for a frame without abort
+   * - RETRANSMITTED, RST_SENT
+     - 1 for a resent segment or an RST
+   * - SPEC_COMMITTED, SPEC_REJECTED, SPEC_LATE
+     - 1 for a speculative frame that commits, aborts on a reject, or aborts with no verdict
+       and no abort request
+   * - HEARTBEATS_OUT, SW_OUT
+     - The heartbeats and the software messages of a committed new-data frame, found by the
+       length and type in the first word of each message
+
+A frame counts as speculative when its message was queried for speculation and its verdict is
+still unknown in the cycle after the query, the cycle after the first beat is offered. The
+send queue counts neither heartbeats nor software messages, so the unit does.
+
+Verification
+^^^^^^^^^^^^
+
+The unit testbench (``tmq_oe_tx_tb``, run by ``make unit``) drives the unit with behavioural
+models of the send queue, the session unit and the transmit ring, and a MAC sink with random
+ready. It parses every frame and checks every header field against the session's settings and
+the segment start report, both checksums with its own sums, the payload against the messages it
+queued or the committed stream for a resend, the padding, keep and the frame length. It checks
+the abort flag of every new-data frame from the verdict and abort request it drove in the cycle
+the last beat was first offered, each ring write, every counter step, the query limit, the
+priority of RST, SYN and pure ACK at the choice, and the handshake rules of the MAC port. Its
+phases are: directed segments in priority order, latency on an idle link, firm batches under
+back-pressure, a saturated link with every gap checked, speculation with passes, rejects and
+late verdicts, resends from the ring, a FIN carried on the last resent segment with a staged
+sum that needs both carries, orders-off flushes, all of these at once, and reset in mid-traffic
+with an offer in the first cycle after it. The unit passes the lint targets and the elaboration
+check on its own. It has not been synthesized or timed.
