@@ -70,12 +70,16 @@ OE_TX := tmq_oe_tx
 OE_TX_TB_TOP := tmq_oe_tx_tb
 OE_TX_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_ram_pkg.sv rtl/tmq_ram_1r1w.sv -f $(MACROS_F) \
   rtl/tmq_oe_tx_stage.sv rtl/tmq_oe_tx_beats.sv rtl/tmq_oe_tx.sv dv/unit/tmq_oe_tx_tb.sv
+OE_SESSION := tmq_oe_session
+OE_SESSION_TB_TOP := tmq_oe_session_tb
+OE_SESSION_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_oe_session_timer.sv rtl/tmq_oe_session_limits.sv \
+  rtl/tmq_oe_session_tcp.sv rtl/tmq_oe_session.sv dv/unit/tmq_oe_session_tb.sv
 
 # Unit testbenches, each top with its sources; the chain benches run the builder into the engine
 # and the engine through the gate, and the FIFO bench runs the gate's output FIFO at RAM sizes
 UNIT_TOPS := $(RECIP_TB_TOP) $(TOKENS_TB_TOP) $(REPLAY_TB_TOP) $(LEVELS_TB_TOP) $(CHAIN_TB_TOP) \
   $(RISK_CHAIN_TB_TOP) $(RISK_FIFO_TB_TOP) $(OE_CONFIG_TB_TOP) $(OE_DECODE_TB_TOP) $(OE_EXCHANGE_TB_TOP) \
-  $(OE_SENDQ_TB_TOP) $(OE_TX_TB_TOP)
+  $(OE_SENDQ_TB_TOP) $(OE_TX_TB_TOP) $(OE_SESSION_TB_TOP)
 $(RECIP_TB_TOP)_SOURCES := $(RECIP_SOURCES)
 $(TOKENS_TB_TOP)_SOURCES := $(TOKENS_SOURCES)
 $(REPLAY_TB_TOP)_SOURCES := $(REPLAY_SOURCES)
@@ -88,6 +92,7 @@ $(OE_DECODE_TB_TOP)_SOURCES := $(OE_DECODE_SOURCES)
 $(OE_EXCHANGE_TB_TOP)_SOURCES := $(OE_EXCHANGE_SOURCES)
 $(OE_SENDQ_TB_TOP)_SOURCES := $(OE_SENDQ_SOURCES)
 $(OE_TX_TB_TOP)_SOURCES := $(OE_TX_SOURCES)
+$(OE_SESSION_TB_TOP)_SOURCES := $(OE_SESSION_SOURCES)
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -215,7 +220,13 @@ lint-oe:
 	@echo "lint: $(OE_TX_TB_TOP)"
 	$(VERILATOR_LINT) --top-module $(OE_TX_TB_TOP) $(OE_TX_SOURCES)
 	$(SLANG_LINT) --top $(OE_TX_TB_TOP) $(OE_TX_SOURCES)
-	@echo "lint: 10 order-entry builds clean"
+	@echo "lint: $(OE_SESSION)"
+	$(VERILATOR_LINT) --top-module $(OE_SESSION) -f $(OE_RTL_F) -f $(MACROS_F)
+	$(SLANG_LINT) --top $(OE_SESSION) -f $(OE_RTL_F) -f $(MACROS_F)
+	@echo "lint: $(OE_SESSION_TB_TOP)"
+	$(VERILATOR_LINT) --top-module $(OE_SESSION_TB_TOP) $(OE_SESSION_SOURCES)
+	$(SLANG_LINT) --top $(OE_SESSION_TB_TOP) $(OE_SESSION_SOURCES)
+	@echo "lint: 12 order-entry builds clean"
 
 # Run one unit testbench and add its closing line to the running sums. A bench that exits with
 # an error or prints no closing line counts one failure more.

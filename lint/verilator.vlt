@@ -38,6 +38,10 @@ lint_off -rule DECLFILENAME -file "*dv/risk/model/tmq_risk_model_pkg.sv" -match 
 // The builder's tests read the AXI master's last read cycle, and the gate's tests do not
 lint_off -rule UNUSEDSIGNAL -file "*dv/common/tmq_axi_lite_master.sv" -match "*'last_read_cycle'"
 
+// The session bench's tasks take whole integers for sessions, lengths and counts, of which the
+// two-session build reads only the low bits
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/tmq_oe_session_tb.sv" -match "*function variable*"
+
 // Testbench monitors keep their own bookkeeping with blocking assignments at the clock edge,
 // and no design logic reads those variables
 lint_off -rule BLKSEQ -file "*dv/*"

@@ -18,3 +18,7 @@ rtl/tmq_oe_sendq.sv
 rtl/tmq_oe_tx_stage.sv
 rtl/tmq_oe_tx_beats.sv
 rtl/tmq_oe_tx.sv
+rtl/tmq_oe_session_timer.sv
+rtl/tmq_oe_session_limits.sv
+rtl/tmq_oe_session_tcp.sv
+rtl/tmq_oe_session.sv

@@ -1,0 +1,1293 @@
+// Order-entry session unit testbench
+
+module tmq_oe_session_tb;
+  import tmq_oe_pkg::*;
+
+  localparam int unsigned PERIOD = 10;
+  localparam int unsigned SESSIONS = 2;
+  localparam int unsigned TX_RING = 256;
+  localparam int unsigned RX_RING = 1024;
+  localparam int unsigned SWEEP_CYCLES = 12;
+  localparam int unsigned FLUSH_DELAY = 4;
+  localparam int unsigned SUMMARY_GAP = 9;
+
+  // Timer settings of every case, in ticks of DIVIDER cycles
+  localparam int unsigned DIVIDER = 4;
+  localparam int unsigned RTO_INITIAL = 8;
+  localparam int unsigned RTO_MAX = 32;
+  localparam int unsigned RETRY_LIMIT = 2;
+  localparam int unsigned DELAYED_ACK = 3;
+  localparam int unsigned PERSIST = 6;
+  localparam int unsigned TIME_WAIT = 10;
+
+  // Cycles between a timer's start and its expiry being visible, beyond whole ticks
+  localparam int unsigned TIMER_SLACK = 6;
+
+  localparam cfg_t CFG = '{
+      instruments: 64,
+      sessions: SESSIONS,
+      tx_ring_bytes: TX_RING,
+      rx_ring_bytes: RX_RING,
+      queue_depth: 8,
+      report_depth: 8,
+      verdict_depth: 8,
+      software_depth: 8
+  };
+
+  // Session 0 wraps its sequence space soon after the SYN, session 1 does not
+  localparam logic [SEQ_W-1:0] ISS[SESSIONS] = '{32'hFFFF_FFF0, 32'h0000_1233};
+  localparam logic [SEQ_W-1:0] IRS[SESSIONS] = '{32'h7000_0000, 32'hFFFF_FFFA};
+  localparam logic [15:0] MSS_REGISTER[SESSIONS] = '{16'd1460, 16'd40};
+  localparam logic [15:0] PEER_WINDOW = 16'd2000;
+
+  typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [SESSION_W-1:0] session_t;
+
+  typedef enum int unsigned {
+    WANT_RST,
+    WANT_SYN,
+    WANT_ACK,
+    WANT_RETRANSMIT,
+    WANT_FIN,
+    WANT_DATA,
+    WANT_PROBE
+  } want_e;
+
+  localparam logic [5:0] FLAG_FIN = 6'(1 << TCP_FIN);
+  localparam logic [5:0] FLAG_SYN = 6'(1 << TCP_SYN);
+  localparam logic [5:0] FLAG_RST = 6'(1 << TCP_RST);
+  localparam logic [5:0] FLAG_ACK = 6'(1 << TCP_ACK);
+
+  logic clk;
+  // verilator lint_off SYNCASYNCNET
+  logic rst_n;
+  // verilator lint_on SYNCASYNCNET
+
+  global_cfg_t global_cfg;
+  session_cfg_t [MAX_SESSIONS-1:0] session_cfg;
+  logic command_valid;
+  session_t command_session;
+  command_e command;
+  segment_summary_t summary;
+  segment_start_t segment_start;
+  segment_end_t segment_end;
+  session_want_t [SESSIONS-1:0] want;
+  session_receive_t [SESSIONS-1:0] receive;
+  session_status_t [MAX_SESSIONS-1:0] status;
+  logic [SESSIONS-1:0] decode_start;
+  logic [SESSIONS-1:0][SEQ_W-1:0] committed;
+  logic [SESSIONS-1:0][SEQ_W-1:0] consumed;
+  logic [SESSIONS-1:0] decode_idle;
+  logic [SESSIONS-1:0] protocol_error;
+  logic [SESSIONS-1:0] queue_empty;
+  logic heartbeat_valid;
+  logic heartbeat_ready;
+  session_t heartbeat_session;
+  logic [SESSIONS-1:0] orders_off;
+  logic [SESSIONS-1:0] loss;
+  logic [SESSIONS-1:0] flush_done;
+  logic [SESSIONS-1:0] orders_open;
+  logic [SESSIONS-1:0] sweep_request;
+  logic [SESSIONS-1:0] sweep_busy;
+  logic [COUNTERS-1:0][COUNT_STEP_W-1:0] count_step;
+
+  // Bench state
+  int passed;
+  int failed;
+  int case_errors;
+  string case_name;
+  longint cycle;
+  int unsigned starts_seen[SESSIONS];
+  int unsigned losses_seen[SESSIONS];
+  int unsigned orders_off_seen[SESSIONS];
+  int unsigned sweeps_seen[SESSIONS];
+  int unsigned alerts_seen[SESSIONS];
+  int unsigned heartbeats_seen[SESSIONS];
+  int unsigned duplicates_seen;
+  int unsigned foreign_steps;
+  longint sweep_cycle[SESSIONS];
+  longint flush_cycle[SESSIONS];
+  bit drain[SESSIONS];
+  int unsigned sweep_left[SESSIONS];
+  int unsigned flush_left[SESSIONS];
+
+  tmq_oe_session #(
+      .CFG(CFG)
+  ) dut (
+      .clk                (clk),
+      .rst_ni             (rst_n),
+      .global_cfg_i       (global_cfg),
+      .session_cfg_i      (session_cfg),
+      .command_valid_i    (command_valid),
+      .command_session_i  (command_session),
+      .command_i          (command),
+      .summary_i          (summary),
+      .segment_start_i    (segment_start),
+      .segment_end_i      (segment_end),
+      .want_o             (want),
+      .receive_o          (receive),
+      .status_o           (status),
+      .decode_start_o     (decode_start),
+      .committed_o        (committed),
+      .consumed_i         (consumed),
+      .decode_idle_i      (decode_idle),
+      .protocol_error_i   (protocol_error),
+      .queue_empty_i      (queue_empty),
+      .heartbeat_valid_o  (heartbeat_valid),
+      .heartbeat_ready_i  (heartbeat_ready),
+      .heartbeat_session_o(heartbeat_session),
+      .orders_off_o       (orders_off),
+      .loss_o             (loss),
+      .flush_done_i       (flush_done),
+      .orders_open_o      (orders_open),
+      .sweep_request_o    (sweep_request),
+      .sweep_busy_i       (sweep_busy),
+      .count_step_o       (count_step)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(PERIOD / 2) clk = !clk;
+  end
+
+  // Stand in for the send queue, the orders unit and the decoder
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_done = '0;
+      sweep_busy = '0;
+      consumed   = '0;
+      for (int s = 0; s < SESSIONS; s++) begin
+        sweep_left[s] = 0;
+        flush_left[s] = 0;
+      end
+    end else begin
+      cycle++;
+      flush_done = '0;
+      for (int s = 0; s < SESSIONS; s++) begin
+        if (decode_start[s]) begin
+          starts_seen[s]++;
+          consumed[s] = '0;
+        end else if (drain[s]) begin
+          consumed[s] = committed[s];
+        end
+        if (loss[s]) begin
+          losses_seen[s]++;
+          flush_left[s] = FLUSH_DELAY;
+        end else if (flush_left[s] != 0) begin
+          flush_left[s]--;
+          if (flush_left[s] == 0) begin
+            flush_done[s]  = 1'b1;
+            flush_cycle[s] = cycle;
+          end
+        end
+        if (orders_off[s]) begin
+          orders_off_seen[s]++;
+        end
+        if (status[s].alert) begin
+          alerts_seen[s]++;
+        end
+        if (sweep_left[s] != 0) begin
+          sweep_left[s]--;
+          sweep_busy[s] = sweep_left[s] != 0;
+        end
+        if (sweep_request[s]) begin
+          sweeps_seen[s]++;
+          sweep_cycle[s] = cycle;
+          sweep_left[s]  = SWEEP_CYCLES;
+          sweep_busy[s]  = 1'b1;
+        end
+      end
+      if (heartbeat_valid && heartbeat_ready) begin
+        if (int'(heartbeat_session) < SESSIONS) begin
+          heartbeats_seen[int'(heartbeat_session)]++;
+        end else begin
+          foreign_steps++;
+        end
+      end
+      for (int i = 0; i < COUNTERS; i++) begin
+        if (i == COUNT_DUPLICATE_ACKS) begin
+          duplicates_seen += int'(count_step[i]);
+        end else if (count_step[i] != '0) begin
+          foreign_steps++;
+        end
+      end
+    end
+  end
+
+  // Case bookkeeping
+  task automatic expect_that(input bit condition, input string what);
+    if (!condition) begin
+      case_errors++;
+      $display("  FAIL %s, cycle %0d: %s", case_name, cycle, what);
+    end
+  endtask
+
+  task automatic begin_case(input string name);
+    case_name   = name;
+    case_errors = 0;
+    $display("test: %s", name);
+    reset_unit();
+  endtask
+
+  task automatic end_case();
+    expect_that(foreign_steps == 0, "a counter other than DUPLICATE_ACKS stepped");
+    if (case_errors == 0) begin
+      passed++;
+      $display("test: %s passed", case_name);
+    end else begin
+      failed++;
+      $display("test: %s FAILED with %0d errors", case_name, case_errors);
+    end
+  endtask
+
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // Reset with the case settings and every session closed
+  task automatic reset_unit();
+    rst_n = 1'b0;
+    command_valid = 1'b0;
+    command_session = '0;
+    command = COMMAND_NONE;
+    summary = '0;
+    segment_start = '0;
+    segment_end = '0;
+    protocol_error = '0;
+    decode_idle = '0;
+    queue_empty = '1;
+    heartbeat_ready = 1'b1;
+    global_cfg = '0;
+    global_cfg.tick_divider = TICK_W'(DIVIDER);
+    global_cfg.rto_initial = TICK_W'(RTO_INITIAL);
+    global_cfg.rto_max = TICK_W'(RTO_MAX);
+    global_cfg.retry_limit = 8'(RETRY_LIMIT);
+    global_cfg.delayed_ack = TICK_W'(DELAYED_ACK);
+    global_cfg.persist = TICK_W'(PERSIST);
+    global_cfg.heartbeat_idle = '0;
+    global_cfg.time_wait = TICK_W'(TIME_WAIT);
+    session_cfg = '0;
+    for (int s = 0; s < SESSIONS; s++) begin
+      session_cfg[s].iss = ISS[s];
+      session_cfg[s].mss = MSS_REGISTER[s];
+      starts_seen[s] = 0;
+      losses_seen[s] = 0;
+      orders_off_seen[s] = 0;
+      sweeps_seen[s] = 0;
+      alerts_seen[s] = 0;
+      heartbeats_seen[s] = 0;
+      sweep_cycle[s] = 0;
+      flush_cycle[s] = 0;
+      drain[s] = 1'b1;
+    end
+    duplicates_seen = 0;
+    foreign_steps   = 0;
+    idle(3);
+    rst_n = 1'b1;
+    idle(2);
+  endtask
+
+  // Drive the unit's inputs for one cycle each
+  task automatic issue(input int s, input command_e code);
+    command_valid = 1'b1;
+    command_session = session_t'(s);
+    command = code;
+    @(negedge clk);
+    command_valid = 1'b0;
+    command = COMMAND_NONE;
+  endtask
+
+  // A received segment, followed by the gap of a minimum frame
+  task automatic receive_segment(input int s, input logic [5:0] flags, input seq_t seq,
+                                 input seq_t ack, input logic [15:0] window,
+                                 input int unsigned length, input int unsigned kept,
+                                 input bit acceptable, input int unsigned gap = SUMMARY_GAP);
+    summary = '0;
+    summary.valid = 1'b1;
+    summary.session = session_t'(s);
+    summary.flags = flags;
+    summary.seq = seq;
+    summary.ack = ack;
+    summary.window = window;
+    summary.length = 16'(length);
+    summary.kept = 16'(kept);
+    summary.acceptable = acceptable;
+    @(negedge clk);
+    summary = '0;
+    idle(gap);
+  endtask
+
+  task automatic receive_syn_ack(input int s, input logic [15:0] window, input bit mss_valid,
+                                 input logic [15:0] mss);
+    summary = '0;
+    summary.valid = 1'b1;
+    summary.session = session_t'(s);
+    summary.flags = FLAG_SYN | FLAG_ACK;
+    summary.seq = IRS[s];
+    summary.ack = ISS[s] + 1;
+    summary.window = window;
+    summary.acceptable = 1'b1;
+    summary.mss_valid = mss_valid;
+    summary.mss = mss;
+    @(negedge clk);
+    summary = '0;
+    idle(SUMMARY_GAP);
+  endtask
+
+  // A pure ACK of the peer at its next sequence number
+  task automatic peer_ack(input int s, input seq_t ack, input logic [15:0] window);
+    receive_segment(s, FLAG_ACK, status[s].rcv_nxt, ack, window, 0, 0, 1'b1);
+  endtask
+
+  task automatic start_segment(input int s, input segment_kind_e kind, input seq_t seq,
+                               input int unsigned length, input logic [5:0] flags);
+    segment_start = '0;
+    segment_start.valid = 1'b1;
+    segment_start.session = session_t'(s);
+    segment_start.kind = kind;
+    segment_start.seq = seq;
+    segment_start.length = 16'(length);
+    segment_start.flags = flags;
+    @(negedge clk);
+    segment_start = '0;
+  endtask
+
+  task automatic end_segment(input int s, input bit commit);
+    segment_end = '0;
+    segment_end.valid = 1'b1;
+    segment_end.session = session_t'(s);
+    segment_end.commit = commit;
+    @(negedge clk);
+    segment_end = '0;
+  endtask
+
+  // A whole frame of the given beats, the way the transmit unit sends it
+  task automatic send_segment(input int s, input segment_kind_e kind, input seq_t seq,
+                              input int unsigned length, input logic [5:0] flags, input bit commit);
+    start_segment(s, kind, seq, length, flags);
+    idle(7 + length / 8);
+    end_segment(s, commit);
+  endtask
+
+  // Wants and waits
+  function automatic bit wanted(input int s, input want_e what);
+    case (what)
+      WANT_RST: return want[s].rst;
+      WANT_SYN: return want[s].syn;
+      WANT_ACK: return want[s].ack;
+      WANT_RETRANSMIT: return want[s].retransmit;
+      WANT_FIN: return want[s].fin;
+      WANT_DATA: return want[s].data;
+      default: return want[s].probe;
+    endcase
+  endfunction
+
+  // Cycles until the want is raised, or -1 past the limit
+  task automatic wait_want(input int s, input want_e what, input int unsigned limit,
+                           output int waited);
+    waited = -1;
+    for (int unsigned i = 0; i <= limit; i++) begin
+      if (wanted(s, what)) begin
+        waited = int'(i);
+        break;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic expect_want_within(input int s, input want_e what, input int unsigned limit,
+                                    input string label);
+    int waited;
+    wait_want(s, what, limit, waited);
+    expect_that(waited >= 0, $sformatf(
+                "%s: %s not wanted within %0d cycles", label, what.name(), limit));
+  endtask
+
+  // A timer expiry seen after at least low and at most high cycles
+  task automatic expect_want_between(input int s, input want_e what, input int unsigned low,
+                                     input int unsigned high, input string label);
+    int waited;
+    wait_want(s, what, high, waited);
+    expect_that(
+        waited >= int'(low) && waited <= int'(high), $sformatf(
+        "%s: %s after %0d cycles, expected %0d to %0d", label, what.name(), waited, low, high));
+  endtask
+
+  task automatic expect_state_within(input int s, input tcp_state_e state, input int unsigned limit,
+                                     input string label);
+    for (int unsigned i = 0; i <= limit; i++) begin
+      if (status[s].state == state) begin
+        return;
+      end
+      @(negedge clk);
+    end
+    expect_that(1'b0, $sformatf(
+                "%s: state %s, expected %s", label, status[s].state.name(), state.name()));
+  endtask
+
+  // Cycles of a timer of the given ticks, counted from its start
+  function automatic int unsigned ticks(input int unsigned count);
+    return count * DIVIDER;
+  endfunction
+
+  // Expected MSS: the register (at least 64) against the peer's option or 536, on words
+  function automatic logic [15:0] expected_mss(input int s, input bit mss_valid,
+                                               input logic [15:0] mss);
+    int unsigned limit;
+    int unsigned peer;
+    limit = MSS_REGISTER[s] < 64 ? 64 : int'(MSS_REGISTER[s]);
+    peer  = mss_valid ? int'(mss) : MSS_DEFAULT;
+    if (peer < limit) begin
+      limit = peer;
+    end
+    limit = limit & ~32'd7;
+    return 16'(limit < 64 ? 64 : limit);
+  endfunction
+
+  function automatic int unsigned expected_new_limit(input int s);
+    int unsigned window_room;
+    int unsigned ring_room;
+    int signed   outstanding;
+    outstanding = int'(status[s].snd_max - status[s].snd_una);
+    window_room = int'(status[s].peer_window) > outstanding ? int'(status[s].peer_window) - outstanding : 0;
+    ring_room = int'(TX_RING) - outstanding;
+    return window_room < ring_room ? window_room : ring_room;
+  endfunction
+
+  // Open a session: CONNECT, the SYN, the SYN-ACK and the ACK that answers it
+  task automatic open_session(input int s, input logic [15:0] window, input bit mss_valid,
+                              input logic [15:0] mss);
+    issue(s, COMMAND_CONNECT);
+    expect_want_within(s, WANT_SYN, 4, "open");
+    expect_that(want[s].snd_nxt == ISS[s], "SYN at the ISS");
+    send_segment(s, SEGMENT_SYN, ISS[s], 0, FLAG_SYN, 1'b1);
+    receive_syn_ack(s, window, mss_valid, mss);
+    expect_state_within(s, TCP_ESTABLISHED, 4, "SYN-ACK");
+    expect_want_within(s, WANT_ACK, 4, "ACK of the SYN-ACK");
+    send_segment(s, SEGMENT_ACK, want[s].snd_nxt, 0, FLAG_ACK, 1'b1);
+    idle(2);
+  endtask
+
+  // Send new data of the given length at snd_max and commit it
+  task automatic send_data(input int s, input int unsigned length);
+    seq_t start;
+    expect_want_within(s, WANT_DATA, 8, "new data");
+    expect_that(int'(want[s].new_limit) >= int'(length), $sformatf(
+                "new limit %0d below %0d", want[s].new_limit, length));
+    start = want[s].snd_max;
+    send_segment(s, SEGMENT_DATA, start, length, FLAG_ACK, 1'b1);
+    idle(3);
+    expect_that(status[s].snd_max == start + length, $sformatf(
+                "snd_max %08h after a commit of %0d at %08h", status[s].snd_max, length, start));
+  endtask
+
+  // Retransmission from snd_nxt of the given length, committed
+  task automatic resend(input int s, input int unsigned length);
+    send_segment(s, SEGMENT_RETRANSMIT, want[s].snd_nxt, length, FLAG_ACK, 1'b1);
+    idle(3);
+  endtask
+
+  // Watch the session-end sequence to its alert
+  task automatic expect_session_end(input int s, input session_error_e error, input string label);
+    expect_state_within(s, TCP_CLOSED, 6, label);
+    expect_that(status[s].last_error == error, $sformatf(
+                "%s: last error %s, expected %s", label, status[s].last_error.name(), error.name()
+                ));
+    expect_that(!orders_open[s], $sformatf("%s: orders still open", label));
+    idle(2);
+    expect_that(losses_seen[s] == 1, $sformatf("%s: %0d loss pulses", label, losses_seen[s]));
+    expect_that(status[s].sweep_running, $sformatf("%s: sweep not shown running", label));
+    idle(FLUSH_DELAY + SWEEP_CYCLES + 12);
+    expect_that(sweeps_seen[s] == 1, $sformatf("%s: %0d sweep requests", label, sweeps_seen[s]));
+    expect_that(sweep_cycle[s] > flush_cycle[s], $sformatf(
+                "%s: sweep requested before the flush ended", label));
+    expect_that(!status[s].sweep_running, $sformatf("%s: sweep still shown running", label));
+    expect_that(alerts_seen[s] == 1, $sformatf("%s: %0d alerts", label, alerts_seen[s]));
+  endtask
+
+  // Cases
+
+  task automatic case_handshake();
+    begin_case("handshake");
+    issue(0, COMMAND_CONNECT);
+    expect_want_within(0, WANT_SYN, 4, "CONNECT");
+    expect_that(status[0].state == TCP_SYN_SENT, "SYN_SENT after CONNECT");
+    expect_that(
+        status[0].snd_una == ISS[0] && status[0].snd_nxt == ISS[0] && status[0].snd_max == ISS[0],
+        "send sequence at the ISS");
+    expect_that(want[0].snd_nxt == ISS[0], "SYN sequence number");
+    expect_that(want[0].ip_id == 16'd0, "first SYN identification 0");
+    idle(1);
+    expect_that(starts_seen[0] == 1, "decoder started at CONNECT");
+    expect_that(receive[0].window == 16'(RX_RING), "window of an empty ring");
+    send_segment(0, SEGMENT_SYN, ISS[0], 0, FLAG_SYN, 1'b1);
+    expect_that(!want[0].syn, "SYN served");
+    expect_that(want[0].ip_id == 16'd1, "identification after the SYN");
+    receive_syn_ack(0, PEER_WINDOW, 1'b1, 16'd1460);
+    expect_that(status[0].state == TCP_ESTABLISHED, "ESTABLISHED after the SYN-ACK");
+    expect_that(status[0].rcv_nxt == IRS[0] + 1 && receive[0].rcv_nxt == IRS[0] + 1,
+                "rcv_nxt = irs + 1");
+    expect_that(
+        status[0].snd_una == ISS[0] + 1 && status[0].snd_nxt == ISS[0] + 1 &&
+                status[0].snd_max == ISS[0] + 1,
+        "send sequence at ISS + 1");
+    expect_that(status[0].peer_window == PEER_WINDOW, "peer window taken");
+    expect_that(want[0].ack, "ACK owed for the SYN-ACK");
+    expect_that(want[0].mss == expected_mss(0, 1'b1, 16'd1460), $sformatf("MSS %0d", want[0].mss));
+    expect_that(receive[0].committed == '0, "nothing committed");
+    expect_that(!orders_open[0], "orders closed before ORDERS_ON");
+    send_segment(0, SEGMENT_ACK, want[0].snd_nxt, 0, FLAG_ACK, 1'b1);
+    expect_that(!want[0].ack, "ACK served");
+    issue(0, COMMAND_ORDERS_ON);
+    idle(1);
+    expect_that(orders_open[0] && status[0].orders_on, "orders open after ORDERS_ON");
+    expect_want_within(0, WANT_DATA, 4, "data after the handshake");
+    expect_that(int'(want[0].new_limit) == expected_new_limit(0), $sformatf(
+                "new limit %0d", want[0].new_limit));
+    expect_that(want[0].snd_max == ISS[0] + 1, "new data at ISS + 1");
+
+    // Session 1: no MSS option, MSS register below 64
+    open_session(1, 16'd600, 1'b0, 16'd0);
+    expect_that(want[1].mss == expected_mss(1, 1'b0, 16'd0), $sformatf(
+                "MSS %0d without an option", want[1].mss));
+    expect_that(status[1].state == TCP_ESTABLISHED && status[0].state == TCP_ESTABLISHED,
+                "both established");
+    end_case();
+  endtask
+
+  task automatic case_syn_retry_limit();
+    begin_case("syn_retry_limit");
+    issue(1, COMMAND_CONNECT);
+    expect_want_within(1, WANT_SYN, 4, "CONNECT");
+    send_segment(1, SEGMENT_SYN, ISS[1], 0, FLAG_SYN, 1'b1);
+    expect_want_between(1, WANT_SYN, ticks(RTO_INITIAL - 1) - 8, ticks(RTO_INITIAL) + TIMER_SLACK,
+                        "first SYN retry");
+    expect_that(want[1].ip_id == 16'd1, "identification counts the SYN");
+    send_segment(1, SEGMENT_SYN, ISS[1], 0, FLAG_SYN, 1'b1);
+    expect_want_between(1, WANT_SYN, ticks(2 * RTO_INITIAL - 1) - 8, ticks(2 * RTO_INITIAL
+                        ) + TIMER_SLACK, "second SYN retry, doubled");
+    send_segment(1, SEGMENT_SYN, ISS[1], 0, FLAG_SYN, 1'b1);
+    for (int i = 0; i < int'(ticks(RTO_MAX)) + int'(TIMER_SLACK); i++) begin
+      if (status[1].state == TCP_CLOSED) begin
+        break;
+      end
+      @(negedge clk);
+    end
+    expect_that(status[1].state == TCP_CLOSED, "closed past the retry limit");
+    expect_that(!want[1].rst && !want[1].syn, "no RST and no SYN past the SYN retry limit");
+    expect_session_end(1, ERROR_SYN_RETRIES, "SYN retries");
+    end_case();
+  endtask
+
+  task automatic case_syn_sent_rst();
+    begin_case("syn_sent_rst");
+    issue(0, COMMAND_CONNECT);
+    expect_want_within(0, WANT_SYN, 4, "CONNECT");
+    send_segment(0, SEGMENT_SYN, ISS[0], 0, FLAG_SYN, 1'b1);
+    receive_segment(0, FLAG_RST, 32'h1234, 32'h0, 16'd0, 0, 0, 1'b0);
+    expect_that(status[0].state == TCP_SYN_SENT, "RST without ACK dropped");
+    receive_segment(0, FLAG_RST | FLAG_ACK, 32'h1234, ISS[0] + 5, 16'd0, 0, 0, 1'b0);
+    expect_that(status[0].state == TCP_SYN_SENT, "RST with a wrong ACK dropped");
+    expect_that(!want[0].rst, "no RST for an RST");
+    receive_segment(0, FLAG_RST | FLAG_ACK, 32'h1234, ISS[0] + 1, 16'd0, 0, 0, 1'b0);
+    expect_session_end(0, ERROR_RESET, "RST in SYN_SENT");
+    end_case();
+  endtask
+
+  task automatic case_syn_ack_bad_ack();
+    begin_case("syn_ack_bad_ack");
+    issue(0, COMMAND_CONNECT);
+    expect_want_within(0, WANT_SYN, 4, "CONNECT");
+    send_segment(0, SEGMENT_SYN, ISS[0], 0, FLAG_SYN, 1'b1);
+    receive_segment(0, FLAG_SYN | FLAG_ACK, IRS[0], ISS[0] + 9, PEER_WINDOW, 0, 0, 1'b1);
+    expect_that(status[0].state == TCP_SYN_SENT, "state kept");
+    expect_that(want[0].rst && want[0].rst_seq == ISS[0] + 9 && !want[0].rst_with_ack,
+                "RST at the segment's ACK, without ACK");
+    send_segment(0, SEGMENT_RST, ISS[0] + 9, 0, FLAG_RST, 1'b1);
+    expect_that(!want[0].rst, "RST served");
+    expect_want_between(0, WANT_SYN, 0, ticks(RTO_INITIAL) + TIMER_SLACK, "SYN timer kept running");
+    end_case();
+  endtask
+
+  task automatic case_data_acked();
+    begin_case("data_acked");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    issue(0, COMMAND_ORDERS_ON);
+    expect_want_within(0, WANT_DATA, 4, "data");
+    start_segment(0, SEGMENT_DATA, want[0].snd_max, 24, FLAG_ACK);
+    idle(1);
+    expect_that(!want[0].data, "no new data offered while a frame is open");
+    idle(8);
+    end_segment(0, 1'b1);
+    idle(2);
+    expect_that(status[0].snd_max == ISS[0] + 25 && status[0].snd_nxt == ISS[0] + 25,
+                "24 bytes committed");
+    expect_that(status[0].snd_una == ISS[0] + 1, "nothing acknowledged yet");
+    peer_ack(0, ISS[0] + 17, PEER_WINDOW);
+    expect_that(status[0].snd_una == ISS[0] + 17, "snd_una on a mid-word ACK");
+    expect_that(int'(want[0].new_limit) == expected_new_limit(0), $sformatf(
+                "new limit %0d", want[0].new_limit));
+    peer_ack(0, ISS[0] + 25, PEER_WINDOW);
+    expect_that(status[0].snd_una == ISS[0] + 25, "everything acknowledged");
+    idle(ticks(RTO_INITIAL) + TIMER_SLACK);
+    expect_that(!want[0].retransmit && status[0].snd_nxt == ISS[0] + 25,
+                "no timeout once all is acknowledged");
+    expect_that(int'(want[0].new_limit) == expected_new_limit(0),
+                "new limit with nothing outstanding");
+
+    // An aborted segment takes no sequence space
+    start_segment(0, SEGMENT_DATA, want[0].snd_max, 16, FLAG_ACK);
+    idle(8);
+    end_segment(0, 1'b0);
+    idle(3);
+    expect_that(status[0].snd_max == ISS[0] + 25 && status[0].snd_nxt == ISS[0] + 25,
+                "abort commits nothing");
+    expect_want_within(0, WANT_DATA, 4, "data again after an abort");
+    end_case();
+  endtask
+
+  task automatic case_duplicate_acks();
+    seq_t ack;
+    begin_case("duplicate_acks");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    send_data(0, 16);
+    ack = status[0].snd_una;
+
+    // Not duplicates: a changed window, and a segment with data
+    peer_ack(0, ack, PEER_WINDOW - 16'd8);
+    receive_segment(0, FLAG_ACK, status[0].rcv_nxt, ack, PEER_WINDOW - 16'd8, 8, 8, 1'b1);
+    expect_that(duplicates_seen == 0, "no duplicates counted for a window change or data");
+
+    // Counterexample: the third duplicate ACK meets a frame on the wire
+    expect_want_within(0, WANT_DATA, 4, "second segment");
+    start_segment(0, SEGMENT_DATA, want[0].snd_max, 8, FLAG_ACK);
+    for (int i = 0; i < 3; i++) begin
+      summary = '0;
+      summary.valid = 1'b1;
+      summary.session = 0;
+      summary.flags = FLAG_ACK;
+      summary.seq = status[0].rcv_nxt;
+      summary.ack = ack;
+      summary.window = PEER_WINDOW - 16'd8;
+      summary.acceptable = 1'b1;
+      @(negedge clk);
+      summary = '0;
+      idle(SUMMARY_GAP);
+    end
+    expect_that(duplicates_seen == 3, $sformatf("%0d duplicates counted", duplicates_seen));
+    end_segment(0, 1'b1);
+    for (int i = 0; i < 6; i++) begin
+      expect_that(status[0].snd_nxt != ISS[0] + 25,
+                  "commit advanced snd_nxt past a pending move back");
+      @(negedge clk);
+    end
+    expect_that(status[0].snd_max == ISS[0] + 25, "the frame on the wire committed");
+    expect_that(status[0].snd_nxt == ISS[0] + 1, "snd_nxt back to snd_una's word at the boundary");
+    expect_want_within(0, WANT_RETRANSMIT, 6, "go-back-N resend");
+    expect_that(!want[0].data, "no new data during a resend");
+    expect_that(want[0].retransmit_limit == 16'd24, $sformatf(
+                "retransmit limit %0d", want[0].retransmit_limit));
+    resend(0, 24);
+    expect_that(status[0].snd_nxt == ISS[0] + 25, "snd_nxt after the resend");
+    expect_that(status[0].retransmissions == 1, "one retransmission counted");
+    expect_want_within(0, WANT_DATA, 6, "new data after the resend");
+    end_case();
+  endtask
+
+  task automatic case_timeout_doubling();
+    int waited;
+    begin_case("timeout_doubling");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    send_data(0, 8);
+    expect_want_between(0, WANT_RETRANSMIT, ticks(RTO_INITIAL - 1) - 8, ticks(RTO_INITIAL
+                        ) + TIMER_SLACK, "first timeout");
+    expect_that(status[0].snd_nxt == ISS[0] + 1, "snd_nxt back at the first timeout");
+    resend(0, 8);
+    expect_that(status[0].snd_nxt == ISS[0] + 9, "resent");
+    wait_want(0, WANT_RETRANSMIT, ticks(2 * RTO_INITIAL) + TIMER_SLACK, waited);
+    expect_that(waited >= int'(ticks(2 * RTO_INITIAL - 1)) - 24, $sformatf(
+                "second timeout after %0d cycles", waited));
+    expect_that(waited >= 0, "second timeout, doubled");
+    resend(0, 8);
+    for (int i = 0; i < int'(ticks(4 * RTO_INITIAL)) + int'(TIMER_SLACK); i++) begin
+      if (status[0].state == TCP_CLOSED) begin
+        break;
+      end
+      expect_that(!want[0].retransmit, "no third resend past the retry limit");
+      @(negedge clk);
+    end
+    expect_that(
+        want[0].rst && want[0].rst_seq == ISS[0] + 9 && want[0].rst_with_ack &&
+                want[0].rst_ack == IRS[0] + 1,
+        "RST at snd_nxt with ACK past the retry limit");
+    expect_session_end(0, ERROR_RETRIES, "retry limit");
+    end_case();
+  endtask
+
+  task automatic case_window_update();
+    seq_t next;
+    begin_case("window_update");
+
+    // Session 1: MSS 64, so the threshold is 64 bytes
+    open_session(1, 16'd600, 1'b0, 16'd0);
+    drain[1] = 1'b0;
+    next = status[1].rcv_nxt;
+    receive_segment(1, FLAG_ACK, next, status[1].snd_una, 16'd600, 1000, 1000, 1'b1, 4);
+    expect_that(status[1].rcv_nxt == next + 1000 && receive[1].rcv_nxt == next + 1000,
+                "rcv_nxt over the payload");
+    expect_that(committed[1] == 32'd1000 && receive[1].committed == 32'd1000,
+                "1000 bytes committed");
+    expect_that(receive[1].window == 16'd24, $sformatf(
+                "window %0d after 1000 bytes", receive[1].window));
+    expect_that(!want[1].ack, "delayed ACK, not at once");
+    expect_want_between(1, WANT_ACK, 0, ticks(DELAYED_ACK) + TIMER_SLACK, "delayed ACK expiry");
+    send_segment(1, SEGMENT_ACK, want[1].snd_nxt, 0, FLAG_ACK, 1'b1);
+    consumed[1] = 32'd32;
+    idle(4);
+    expect_that(receive[1].window == 16'd56 && !want[1].ack, "window 56 owes nothing");
+    consumed[1] = 32'd40;
+    expect_want_within(1, WANT_ACK, 4, "window update at 64");
+    expect_that(receive[1].window == 16'd64, "window 64");
+
+    // Counterexample: a receive ring smaller than the MSS
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    drain[0] = 1'b0;
+    next = status[0].rcv_nxt;
+    receive_segment(0, FLAG_ACK, next, status[0].snd_una, PEER_WINDOW, 1024, 1024, 1'b1);
+    expect_that(receive[0].window == 16'd0, "ring full");
+    expect_want_within(0, WANT_ACK, ticks(DELAYED_ACK) + TIMER_SLACK, "delayed ACK");
+    send_segment(0, SEGMENT_ACK, want[0].snd_nxt, 0, FLAG_ACK, 1'b1);
+    consumed[0] = 32'd1016;
+    idle(4);
+    expect_that(!want[0].ack, "window 1016 owes nothing");
+    consumed[0] = 32'd1024;
+    expect_want_within(0, WANT_ACK, 4, "window update at the ring size");
+    end_case();
+  endtask
+
+  task automatic case_delayed_ack();
+    seq_t next;
+    begin_case("delayed_ack");
+
+    // Session 1 has a threshold of 64 bytes, so a drained ring owes no window update here
+    open_session(1, 16'd600, 1'b0, 16'd0);
+    next = status[1].rcv_nxt;
+    receive_segment(1, FLAG_ACK, next, status[1].snd_una, 16'd600, 16, 16, 1'b1, 4);
+    expect_that(!want[1].ack, "no ACK at once");
+    expect_that(status[1].rcv_nxt == next + 16, "payload kept");
+    send_data(1, 8);
+    idle(ticks(DELAYED_ACK) + TIMER_SLACK);
+    expect_that(!want[1].ack, "a data segment carried the ACK");
+
+    // With DELAYED_ACK 0 the ACK is owed at once
+    global_cfg.delayed_ack = '0;
+    receive_segment(1, FLAG_ACK, next + 16, status[1].snd_una, 16'd600, 8, 8, 1'b1, 3);
+    expect_that(want[1].ack, "ACK at once with DELAYED_ACK 0");
+    end_case();
+  endtask
+
+  task automatic case_probe();
+    seq_t ack;
+    int   waited;
+    begin_case("probe");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    send_data(0, 8);
+    ack = status[0].snd_max;
+    receive_segment(0, FLAG_ACK, status[0].rcv_nxt, ack, 16'd0, 0, 0, 1'b1);
+    expect_that(status[0].peer_window == 16'd0 && status[0].snd_una == ack, "window closed");
+    idle(ticks(PERSIST) + TIMER_SLACK);
+    expect_that(!want[0].probe, "no probe while no data waits");
+    queue_empty[0] = 1'b0;
+    expect_want_between(0, WANT_PROBE, ticks(PERSIST - 1) - 8, ticks(PERSIST) + TIMER_SLACK,
+                        "first probe");
+    expect_that(want[0].snd_una == ack, "probe at snd_una - 1");
+    expect_that(!want[0].data || want[0].new_limit == 0, "no new data into a closed window");
+    send_segment(0, SEGMENT_PROBE, ack - 1, 0, FLAG_ACK, 1'b1);
+    expect_that(!want[0].probe, "probe served");
+    expect_want_between(0, WANT_PROBE, ticks(PERSIST - 1) - 8, ticks(PERSIST) + TIMER_SLACK,
+                        "second probe");
+    receive_segment(0, FLAG_ACK, status[0].rcv_nxt, ack, 16'd512, 0, 0, 1'b1);
+    expect_that(!want[0].probe, "an open window clears the probe");
+    wait_want(0, WANT_PROBE, ticks(PERSIST) + TIMER_SLACK, waited);
+    expect_that(waited < 0, "no probes into an open window");
+    end_case();
+  endtask
+
+  task automatic case_fin_active_close();
+    seq_t fin;
+    begin_case("fin_active_close");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    issue(0, COMMAND_ORDERS_ON);
+    send_data(0, 8);
+    queue_empty[0] = 1'b0;
+    issue(0, COMMAND_CLOSE);
+    idle(2);
+    expect_that(!status[0].orders_on && !orders_open[0], "CLOSE clears ORDERS_ON");
+    expect_that(orders_off_seen[0] == 0, "CLOSE flushes nothing");
+    issue(0, COMMAND_ORDERS_ON);
+    idle(1);
+    expect_that(!orders_open[0], "ORDERS_ON after CLOSE leaves orders closed");
+    idle(10);
+    expect_that(!want[0].fin && status[0].state == TCP_ESTABLISHED,
+                "no FIN while messages are queued");
+    queue_empty[0] = 1'b1;
+    expect_want_within(0, WANT_FIN, 4, "FIN once the queue is empty");
+    fin = want[0].snd_nxt;
+    expect_that(fin == ISS[0] + 9, "FIN right after the data");
+    send_segment(0, SEGMENT_FIN, fin, 0, FLAG_FIN | FLAG_ACK, 1'b1);
+    expect_state_within(0, TCP_FIN_WAIT_1, 3, "FIN sent");
+    expect_that(status[0].snd_max == fin + 1 && status[0].snd_nxt == fin + 1,
+                "FIN takes one sequence number");
+    peer_ack(0, fin + 1, PEER_WINDOW);
+    expect_state_within(0, TCP_FIN_WAIT_2, 3, "FIN acknowledged");
+    receive_segment(0, FLAG_FIN | FLAG_ACK, status[0].rcv_nxt, fin + 1, PEER_WINDOW, 0, 0, 1'b1);
+    expect_state_within(0, TCP_TIME_WAIT, 3, "peer's FIN");
+    expect_that(status[0].rcv_nxt == IRS[0] + 2, "FIN takes one sequence number of the peer");
+    expect_that(want[0].ack, "FIN acknowledged at once");
+    send_segment(0, SEGMENT_ACK, want[0].snd_nxt, 0, FLAG_ACK, 1'b1);
+    for (int i = 0; i < int'(ticks(TIME_WAIT)) + int'(TIMER_SLACK); i++) begin
+      if (status[0].state == TCP_CLOSED) begin
+        break;
+      end
+      @(negedge clk);
+    end
+    expect_session_end(0, ERROR_NONE, "TIME_WAIT expiry");
+    expect_that(!want[0].rst, "no RST after TIME_WAIT");
+    end_case();
+  endtask
+
+  task automatic case_fin_passive_close();
+    seq_t fin;
+    begin_case("fin_passive_close");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    issue(0, COMMAND_ORDERS_ON);
+    receive_segment(0, FLAG_FIN | FLAG_ACK, status[0].rcv_nxt, status[0].snd_una, PEER_WINDOW, 8, 8,
+                    1'b1);
+    expect_state_within(0, TCP_CLOSE_WAIT, 3, "peer's FIN with data");
+    expect_that(status[0].rcv_nxt == IRS[0] + 10, "rcv_nxt over the data and the FIN");
+    expect_that(committed[0] == 32'd8, "the data committed, not the FIN");
+    expect_that(want[0].ack && !orders_open[0], "ACK owed and orders closed in CLOSE_WAIT");
+    send_segment(0, SEGMENT_ACK, want[0].snd_nxt, 0, FLAG_ACK, 1'b1);
+    send_data(0, 8);
+    issue(0, COMMAND_CLOSE);
+    expect_want_within(0, WANT_FIN, 4, "FIN");
+    fin = want[0].snd_nxt;
+    send_segment(0, SEGMENT_FIN, fin, 0, FLAG_FIN | FLAG_ACK, 1'b1);
+    expect_state_within(0, TCP_LAST_ACK, 3, "FIN sent");
+    peer_ack(0, fin, PEER_WINDOW);
+    expect_that(status[0].state == TCP_LAST_ACK, "LAST_ACK waits for the FIN's ACK");
+    peer_ack(0, fin + 1, PEER_WINDOW);
+    expect_session_end(0, ERROR_NONE, "LAST_ACK");
+    end_case();
+  endtask
+
+  task automatic case_simultaneous_close();
+    seq_t fin;
+    begin_case("simultaneous_close");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    issue(0, COMMAND_CLOSE);
+    expect_want_within(0, WANT_FIN, 4, "FIN");
+    fin = want[0].snd_nxt;
+    send_segment(0, SEGMENT_FIN, fin, 0, FLAG_FIN | FLAG_ACK, 1'b1);
+    receive_segment(0, FLAG_FIN | FLAG_ACK, status[0].rcv_nxt, fin, PEER_WINDOW, 0, 0, 1'b1);
+    expect_state_within(0, TCP_CLOSING, 3, "FINs cross");
+    expect_that(want[0].ack, "ACK of the peer's FIN");
+    peer_ack(0, fin + 1, PEER_WINDOW);
+    expect_state_within(0, TCP_TIME_WAIT, 3, "CLOSING acknowledged");
+
+    // A FIN that acknowledges the FIN goes from FIN_WAIT_1 to TIME_WAIT at once
+    open_session(1, 16'd600, 1'b0, 16'd0);
+    issue(1, COMMAND_CLOSE);
+    expect_want_within(1, WANT_FIN, 4, "FIN");
+    fin = want[1].snd_nxt;
+    send_segment(1, SEGMENT_FIN, fin, 0, FLAG_FIN | FLAG_ACK, 1'b1);
+    receive_segment(1, FLAG_FIN | FLAG_ACK, status[1].rcv_nxt, fin + 1, 16'd600, 0, 0, 1'b1);
+    expect_state_within(1, TCP_TIME_WAIT, 3, "FIN with the ACK of ours");
+    end_case();
+  endtask
+
+  task automatic case_time_wait_fin_again();
+    seq_t fin;
+    int unsigned closed_after;
+    begin_case("time_wait_fin_again");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    issue(0, COMMAND_CLOSE);
+    expect_want_within(0, WANT_FIN, 4, "FIN");
+    fin = want[0].snd_nxt;
+    send_segment(0, SEGMENT_FIN, fin, 0, FLAG_FIN | FLAG_ACK, 1'b1);
+    receive_segment(0, FLAG_FIN | FLAG_ACK, status[0].rcv_nxt, fin + 1, PEER_WINDOW, 0, 0, 1'b1);
+    expect_state_within(0, TCP_TIME_WAIT, 3, "TIME_WAIT");
+    send_segment(0, SEGMENT_ACK, want[0].snd_nxt, 0, FLAG_ACK, 1'b1);
+    idle(ticks(2));
+
+    // The FIN again is old, so not acceptable
+    receive_segment(0, FLAG_FIN | FLAG_ACK, IRS[0] + 1, fin + 1, PEER_WINDOW, 0, 0, 1'b0, 4);
+    expect_that(want[0].ack, "FIN again acknowledged");
+    closed_after = 4;
+    while (status[0].state != TCP_CLOSED && closed_after < ticks(
+        2 * TIME_WAIT
+    )) begin
+      @(negedge clk);
+      closed_after++;
+    end
+    expect_that(closed_after >= ticks(TIME_WAIT - 1), $sformatf(
+                "TIME_WAIT restarted: closed %0d cycles after the FIN", closed_after));
+    expect_that(status[0].state == TCP_CLOSED, "closed at the end of the restarted TIME_WAIT");
+    end_case();
+  endtask
+
+  task automatic case_syn_on_established();
+    seq_t una;
+    begin_case("syn_on_established");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    una = status[0].snd_una;
+    receive_segment(0, FLAG_SYN | FLAG_ACK, IRS[0], una, PEER_WINDOW, 0, 0, 1'b0);
+    expect_that(want[0].ack && status[0].state == TCP_ESTABLISHED, "old SYN-ACK gets an ACK");
+    send_segment(0, SEGMENT_ACK, want[0].snd_nxt, 0, FLAG_ACK, 1'b1);
+    receive_segment(0, FLAG_SYN | FLAG_ACK, status[0].rcv_nxt, una, PEER_WINDOW, 0, 0, 1'b1);
+    expect_that(want[0].ack && status[0].state == TCP_ESTABLISHED, "SYN in the window gets an ACK");
+    expect_that(status[0].rcv_nxt == IRS[0] + 1 && status[0].snd_una == una,
+                "nothing else changes");
+    end_case();
+  endtask
+
+  task automatic case_ack_beyond_snd_max();
+    seq_t una;
+    begin_case("ack_beyond_snd_max");
+    global_cfg.rto_initial = TICK_W'(200);
+    global_cfg.rto_max = TICK_W'(400);
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    send_data(0, 8);
+    una = status[0].snd_una;
+
+    // Counterexample: the ACK covers the data of an aborted frame
+    start_segment(0, SEGMENT_DATA, status[0].snd_max, 64, FLAG_ACK);
+    idle(10);
+    end_segment(0, 1'b0);
+    idle(2);
+    receive_segment(0, FLAG_ACK, status[0].rcv_nxt, status[0].snd_max + 64, 16'd0, 0, 0, 1'b1);
+    expect_that(want[0].ack, "ACK owed");
+    expect_that(status[0].snd_una == una && status[0].peer_window == PEER_WINDOW,
+                "snd_una and window kept");
+    send_segment(0, SEGMENT_ACK, want[0].snd_nxt, 0, FLAG_ACK, 1'b1);
+    for (int i = 0; i < 2; i++) begin
+      peer_ack(0, una, PEER_WINDOW);
+    end
+    receive_segment(0, FLAG_ACK, status[0].rcv_nxt, status[0].snd_max + 8, PEER_WINDOW, 0, 0, 1'b1);
+    expect_that(duplicates_seen == 2 && !want[0].retransmit, $sformatf(
+                "the beyond ACK is not a duplicate: %0d duplicates", duplicates_seen));
+    expect_want_within(0, WANT_DATA, 4, "no move back");
+    send_segment(0, SEGMENT_ACK, want[0].snd_nxt, 0, FLAG_ACK, 1'b1);
+    peer_ack(0, una, PEER_WINDOW);
+    expect_that(duplicates_seen == 3, "the beyond ACK left the duplicate count");
+    expect_want_within(0, WANT_RETRANSMIT, 6, "the third duplicate moves snd_nxt back");
+    end_case();
+  endtask
+
+  task automatic case_closed_frame();
+    begin_case("closed_frame");
+    receive_segment(1, FLAG_ACK, 32'h100, 32'h5555_0000, 16'd100, 8, 0, 1'b0);
+    expect_that(want[1].rst && want[1].rst_seq == 32'h5555_0000 && !want[1].rst_with_ack,
+                "RST at the segment's ACK");
+    send_segment(1, SEGMENT_RST, 32'h5555_0000, 0, FLAG_RST, 1'b1);
+    expect_that(!want[1].rst, "RST served");
+    receive_segment(1, FLAG_SYN, 32'hFFFF_FFF8, 32'h0, 16'd100, 8, 0, 1'b0);
+    expect_that(
+        want[1].rst && want[1].rst_seq == '0 && want[1].rst_with_ack &&
+                want[1].rst_ack == 32'h0000_0001,
+        "RST with ACK of seq + length + SYN");
+    send_segment(1, SEGMENT_RST, 32'h0, 0, FLAG_RST | FLAG_ACK, 1'b1);
+    receive_segment(1, FLAG_RST, 32'h200, 32'h0, 16'd0, 0, 0, 1'b0);
+    expect_that(!want[1].rst, "no RST for an RST");
+    expect_that(status[1].state == TCP_CLOSED && losses_seen[1] == 0, "still closed, nothing lost");
+    end_case();
+  endtask
+
+  task automatic case_rst_in_window();
+    begin_case("rst_in_window");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    receive_segment(0, FLAG_RST, status[0].rcv_nxt + 5, 32'h0, 16'd0, 0, 0, 1'b1);
+    expect_that(want[0].ack && status[0].state == TCP_ESTABLISHED, "challenge ACK");
+    send_segment(0, SEGMENT_ACK, want[0].snd_nxt, 0, FLAG_ACK, 1'b1);
+    receive_segment(0, FLAG_RST, status[0].rcv_nxt + 5000, 32'h0, 16'd0, 0, 0, 1'b0);
+    expect_that(!want[0].ack && status[0].state == TCP_ESTABLISHED,
+                "RST outside the window dropped");
+    receive_segment(0, FLAG_RST, status[0].rcv_nxt, 32'h0, 16'd0, 0, 0, 1'b1);
+    expect_that(!want[0].rst, "no RST for an RST");
+    expect_session_end(0, ERROR_RESET, "RST at rcv_nxt");
+    end_case();
+  endtask
+
+  task automatic case_fin_wait_2_timeout();
+    seq_t fin;
+    begin_case("fin_wait_2_timeout");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    issue(0, COMMAND_CLOSE);
+    expect_want_within(0, WANT_FIN, 4, "FIN");
+    fin = want[0].snd_nxt;
+    send_segment(0, SEGMENT_FIN, fin, 0, FLAG_FIN | FLAG_ACK, 1'b1);
+    peer_ack(0, fin + 1, PEER_WINDOW);
+    expect_state_within(0, TCP_FIN_WAIT_2, 3, "FIN acknowledged");
+    for (int i = 0; i < int'(ticks(TIME_WAIT)) + int'(TIMER_SLACK); i++) begin
+      if (status[0].state == TCP_CLOSED) begin
+        break;
+      end
+      @(negedge clk);
+    end
+    expect_that(want[0].rst && want[0].rst_seq == fin + 1, "RST at the FIN_WAIT_2 timeout");
+    expect_session_end(0, ERROR_FIN_TIMEOUT, "FIN_WAIT_2 timeout");
+    end_case();
+  endtask
+
+  task automatic case_ack_past_snd_nxt();
+    begin_case("ack_past_snd_nxt");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    send_data(0, 16);
+    expect_want_within(0, WANT_RETRANSMIT, ticks(RTO_INITIAL) + TIMER_SLACK, "timeout");
+    expect_that(status[0].snd_nxt == ISS[0] + 1, "back to the first word");
+
+    // Counterexample: the whole resend is acknowledged while its first part is on the wire
+    start_segment(0, SEGMENT_RETRANSMIT, ISS[0] + 1, 8, FLAG_ACK);
+    peer_ack(0, ISS[0] + 17, PEER_WINDOW);
+    expect_that(status[0].snd_nxt == ISS[0] + 17, "snd_nxt pulled up to snd_una");
+    end_segment(0, 1'b1);
+    idle(3);
+    expect_that(status[0].snd_nxt == ISS[0] + 17 && status[0].snd_max == ISS[0] + 17,
+                "commit keeps the larger snd_nxt");
+    expect_want_within(0, WANT_DATA, 6, "new data after the resend");
+    end_case();
+  endtask
+
+  task automatic case_mid_word_ack();
+    begin_case("mid_word_ack");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    send_data(0, 8);
+    peer_ack(0, ISS[0] + 5, 16'd4);
+    expect_that(status[0].snd_una == ISS[0] + 5, "snd_una mid-word");
+    expect_want_within(0, WANT_RETRANSMIT, ticks(RTO_INITIAL) + TIMER_SLACK, "timeout");
+    expect_that(status[0].snd_nxt == ISS[0] + 1, "snd_nxt at the word below snd_una");
+    expect_that(want[0].retransmit_limit == 16'd8, $sformatf(
+                "retransmit limit %0d", want[0].retransmit_limit));
+    end_case();
+  endtask
+
+  task automatic case_retransmit_window();
+    begin_case("retransmit_window");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    send_data(0, 16);
+
+    // Counterexample: the window covers one and a half words of the resend
+    peer_ack(0, ISS[0] + 1, 16'd12);
+    expect_that(status[0].peer_window == 16'd12, "window taken");
+    expect_want_within(0, WANT_RETRANSMIT, ticks(RTO_INITIAL) + TIMER_SLACK, "timeout");
+    expect_that(want[0].retransmit_limit == 16'd8, $sformatf(
+                "retransmit limit %0d", want[0].retransmit_limit));
+    resend(0, 8);
+    idle(4);
+    expect_that(!want[0].retransmit, "no word of the resend fits the window");
+    peer_ack(0, ISS[0] + 9, 16'd100);
+    expect_want_within(0, WANT_RETRANSMIT, 6, "rest of the resend");
+    expect_that(want[0].retransmit_limit == 16'd8, $sformatf(
+                "retransmit limit %0d", want[0].retransmit_limit));
+    end_case();
+  endtask
+
+  task automatic case_zero_length_accept();
+    seq_t next;
+    begin_case("zero_length_accept");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    send_data(0, 16);
+    next = status[0].rcv_nxt;
+
+    // Counterexample: an ACK past a lost data segment of the peer
+    receive_segment(0, FLAG_ACK, next + 40, ISS[0] + 9, PEER_WINDOW, 0, 0, 1'b1);
+    expect_that(status[0].snd_una == ISS[0] + 9, "ACK taken from a segment beyond rcv_nxt");
+    expect_that(!want[0].ack && status[0].rcv_nxt == next,
+                "nothing owed for an empty segment in the window");
+    receive_segment(0, FLAG_ACK, next + 48, ISS[0] + 17, PEER_WINDOW, 8, 0, 1'b0);
+    expect_that(status[0].snd_una == ISS[0] + 17, "ACK taken from data beyond rcv_nxt");
+    expect_that(want[0].ack && status[0].rcv_nxt == next,
+                "data beyond rcv_nxt dropped and answered");
+    send_segment(0, SEGMENT_ACK, want[0].snd_nxt, 0, FLAG_ACK, 1'b1);
+
+    // Old bytes only: not acceptable, answered at once and nothing taken
+    receive_segment(0, FLAG_ACK, next - 8, ISS[0] + 17, 16'd0, 8, 0, 1'b0);
+    expect_that(want[0].ack && status[0].peer_window == PEER_WINDOW,
+                "old segment answered, window kept");
+    end_case();
+  endtask
+
+  task automatic case_orders_off_on_wire();
+    seq_t start;
+    begin_case("orders_off_on_wire");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    issue(0, COMMAND_ORDERS_ON);
+    idle(1);
+    expect_want_within(0, WANT_DATA, 4, "data");
+    start = want[0].snd_max;
+    start_segment(0, SEGMENT_DATA, start, 24, FLAG_ACK);
+    idle(4);
+    issue(0, COMMAND_ORDERS_OFF);
+    idle(1);
+    expect_that(orders_off_seen[0] == 1 && !orders_open[0], "ORDERS_OFF pulsed and orders closed");
+
+    // Counterexample: the frame's last beat was offered without abort, so it commits
+    idle(4);
+    end_segment(0, 1'b1);
+    idle(3);
+    expect_that(status[0].snd_max == start + 24 && status[0].state == TCP_ESTABLISHED,
+                "the frame commits after ORDERS_OFF");
+    end_case();
+  endtask
+
+  task automatic case_heartbeat();
+    int unsigned earlier;
+    begin_case("heartbeat");
+    global_cfg.heartbeat_idle = TICK_W'(12);
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    earlier = heartbeats_seen[0];
+    idle(ticks(12) + TIMER_SLACK);
+    expect_that(heartbeats_seen[0] == earlier + 1, $sformatf(
+                "%0d heartbeats after the idle time", heartbeats_seen[0] - earlier));
+    idle(ticks(6));
+    send_data(0, 8);
+    earlier = heartbeats_seen[0];
+    idle(ticks(10));
+    expect_that(heartbeats_seen[0] == earlier, "data restarted the idle time");
+    idle(ticks(2) + TIMER_SLACK);
+    expect_that(heartbeats_seen[0] == earlier + 1, "heartbeat after the idle time since the data");
+    end_case();
+  endtask
+
+  task automatic case_abort_sequencing();
+    seq_t next;
+    begin_case("abort_sequencing");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    issue(0, COMMAND_ORDERS_ON);
+    drain[0] = 1'b0;
+    next = status[0].rcv_nxt;
+    receive_segment(0, FLAG_ACK, next, status[0].snd_una, PEER_WINDOW, 16, 16, 1'b1);
+    issue(0, COMMAND_ABORT);
+    idle(1);
+    expect_that(status[0].state == TCP_CLOSED && status[0].last_error == ERROR_ABORTED,
+                "closed by ABORT");
+    expect_that(
+        want[0].rst && want[0].rst_seq == status[0].snd_nxt && want[0].rst_with_ack &&
+                want[0].rst_ack == next + 16,
+        "RST at snd_nxt with ACK");
+    send_segment(0, SEGMENT_RST, want[0].rst_seq, 0, FLAG_RST | FLAG_ACK, 1'b1);
+    idle(FLUSH_DELAY + 10);
+    expect_that(sweeps_seen[0] == 0 && status[0].sweep_running, "sweep waits for the decoder");
+    drain[0] = 1'b1;
+    idle(SWEEP_CYCLES + 8);
+    expect_that(sweeps_seen[0] == 1 && !status[0].sweep_running && alerts_seen[0] == 1,
+                "sweep after the decoder drained, then the alert");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    expect_that(want[0].ip_id == 16'd2 && starts_seen[0] == 2, "a new connection after the sweep");
+    end_case();
+  endtask
+
+  task automatic case_end_partial_message();
+    begin_case("end_partial_message");
+    open_session(1, 16'd600, 1'b0, 16'd0);
+    drain[1] = 1'b0;
+    receive_segment(1, FLAG_ACK, status[1].rcv_nxt, status[1].snd_una, 16'd600, 20, 20, 1'b1);
+    consumed[1] = 32'd16;
+    issue(1, COMMAND_ABORT);
+    idle(FLUSH_DELAY + 10);
+    expect_that(sweeps_seen[1] == 0, "sweep waits while the decoder has work");
+    decode_idle[1] = 1'b1;
+    idle(SWEEP_CYCLES + 8);
+    expect_that(sweeps_seen[1] == 1 && alerts_seen[1] == 1,
+                "sweep once the decoder waits for bytes");
+    end_case();
+  endtask
+
+  task automatic case_protocol_error();
+    begin_case("protocol_error");
+    open_session(1, 16'd600, 1'b0, 16'd0);
+    drain[1] = 1'b0;
+    receive_segment(1, FLAG_ACK, status[1].rcv_nxt, status[1].snd_una, 16'd600, 24, 24, 1'b1);
+    protocol_error[1] = 1'b1;
+    @(negedge clk);
+    protocol_error[1] = 1'b0;
+    idle(1);
+    expect_that(want[1].rst, "RST at a protocol error");
+    expect_session_end(1, ERROR_PROTOCOL, "protocol error");
+    end_case();
+  endtask
+
+  task automatic case_tick_stopped();
+    int waited;
+    begin_case("tick_stopped");
+    global_cfg.tick_divider = '0;
+    issue(0, COMMAND_CONNECT);
+    expect_want_within(0, WANT_SYN, 4, "CONNECT");
+    send_segment(0, SEGMENT_SYN, ISS[0], 0, FLAG_SYN, 1'b1);
+    wait_want(0, WANT_SYN, 4 * ticks(RTO_INITIAL), waited);
+    expect_that(waited < 0, "no SYN retry without ticks");
+    global_cfg.tick_divider = TICK_W'(DIVIDER);
+    expect_want_within(0, WANT_SYN, ticks(RTO_INITIAL) + TIMER_SLACK, "timer runs again");
+    end_case();
+  endtask
+
+  task automatic case_reset_mid_traffic();
+    begin_case("reset_mid_traffic");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    issue(0, COMMAND_ORDERS_ON);
+    start_segment(0, SEGMENT_DATA, want[0].snd_max, 16, FLAG_ACK);
+    idle(3);
+    rst_n = 1'b0;
+    segment_end = '0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    expect_that(status[0].state == TCP_CLOSED && !orders_open[0] && !want[0].rst && !want[0].data,
+                "closed without an RST after reset");
+    issue(0, COMMAND_CONNECT);
+    expect_want_within(0, WANT_SYN, 4, "CONNECT in the first cycles after reset");
+    expect_that(want[0].ip_id == 16'd0, "identification from 0");
+    end_case();
+  endtask
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    cycle  = 0;
+    case_handshake();
+    case_syn_retry_limit();
+    case_syn_sent_rst();
+    case_syn_ack_bad_ack();
+    case_data_acked();
+    case_duplicate_acks();
+    case_timeout_doubling();
+    case_window_update();
+    case_delayed_ack();
+    case_probe();
+    case_fin_active_close();
+    case_fin_passive_close();
+    case_simultaneous_close();
+    case_time_wait_fin_again();
+    case_syn_on_established();
+    case_ack_beyond_snd_max();
+    case_closed_frame();
+    case_rst_in_window();
+    case_fin_wait_2_timeout();
+    case_ack_past_snd_nxt();
+    case_mid_word_ack();
+    case_retransmit_window();
+    case_zero_length_accept();
+    case_orders_off_on_wire();
+    case_heartbeat();
+    case_abort_sequencing();
+    case_end_partial_message();
+    case_protocol_error();
+    case_tick_stopped();
+    case_reset_mid_traffic();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $error("session unit test failed");
+    end
+    $finish;
+  end
+
+endmodule
