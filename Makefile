@@ -73,7 +73,7 @@ OE_TX_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_ram_pkg.sv rtl/tmq_ram_1r1w.sv -f $(M
 OE_SESSION := tmq_oe_session
 OE_SESSION_TB_TOP := tmq_oe_session_tb
 OE_SESSION_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_oe_session_timer.sv rtl/tmq_oe_session_limits.sv \
-  rtl/tmq_oe_session_tcp.sv rtl/tmq_oe_session.sv dv/unit/tmq_oe_session_tb.sv
+  rtl/tmq_oe_session_receive.sv rtl/tmq_oe_session_tcp.sv rtl/tmq_oe_session.sv dv/unit/tmq_oe_session_tb.sv
 
 # Unit testbenches, each top with its sources; the chain benches run the builder into the engine
 # and the engine through the gate, and the FIFO bench runs the gate's output FIFO at RAM sizes

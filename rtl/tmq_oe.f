@@ -20,5 +20,6 @@ rtl/tmq_oe_tx_beats.sv
 rtl/tmq_oe_tx.sv
 rtl/tmq_oe_session_timer.sv
 rtl/tmq_oe_session_limits.sv
+rtl/tmq_oe_session_receive.sv
 rtl/tmq_oe_session_tcp.sv
 rtl/tmq_oe_session.sv

@@ -80,13 +80,6 @@ module tmq_oe_session_tcp
     return difference[SEQ_W-1];
   endfunction
 
-  // Round down to a word of the stream, whose words start at phase
-  function automatic seq_t word_floor(seq_t value, logic [2:0] phase);
-    logic [2:0] offset;
-    offset = value[2:0] - phase;
-    return value - SEQ_W'(offset);
-  endfunction
-
   function automatic logic synchronized(tcp_state_e state);
     return state != TCP_CLOSED && state != TCP_SYN_SENT;
   endfunction
@@ -227,47 +220,35 @@ module tmq_oe_session_tcp
   logic                           duplicate_q;
   logic                           duplicate_d;
 
-  // Received segment, compared against the session
-  logic                           p1_valid_q;
-  logic           [          5:0] p1_flags_q;
-  seq_t                           p1_seq_q;
-  seq_t                           p1_ack_q;
-  logic           [ WINDOW_W-1:0] p1_window_q;
-  logic                           p1_empty_q;
-  logic                           p1_kept_q;
-  logic                           p1_acceptable_q;
-  logic                           p1_ack_above_una_q;
-  logic                           p1_ack_beyond_q;
-  logic                           p1_ack_eq_una_q;
-  logic                           p1_ack_eq_max_q;
-  logic                           p1_ack_eq_first_q;
-  logic                           p1_fin_sent_q;
-  logic                           p1_una_below_max_q;
-  logic                           p1_window_newer_q;
-  logic                           p1_seq_eq_rcv_q;
-  logic                           p1_window_same_q;
-  seq_t                           p1_end_q;
-  seq_t                           p1_rcv_kept_q;
-  seq_t                           p1_rcv_fin_q;
-  seq_t                           p1_reply_ack_q;
-  seq_t                           p1_ack_word_q;
-  seq_t                           p1_seq_next_q;
-  seq_t                           p1_ahead_q;
-  seq_t                           p1_committed_q;
-  free_t                          p1_free_base_q;
-  logic           [         15:0] p1_mss_q;
-
-  // Applying the segment
-  logic                           apply;
-  logic                           flag_fin;
-  logic                           flag_syn;
-  logic                           flag_rst;
-  logic                           flag_ack;
-  logic                           early_payload;
-  logic                           take_fields;
-  logic                           fin_in_order;
-  logic                           fin_acked;
-  logic                           duplicate_ack;
+  // Received segment
+  logic                           rx_apply;
+  logic                           rx_ack_owed;
+  logic                           rx_rst;
+  seq_t                           rx_rst_seq;
+  seq_t                           rx_rst_ack;
+  logic                           rx_rst_with_ack;
+  logic                           rx_reset;
+  logic                           rx_establish;
+  logic           [         15:0] rx_mss;
+  seq_t                           rx_seq;
+  seq_t                           rx_ack;
+  logic           [ WINDOW_W-1:0] rx_window;
+  logic                           rx_advance;
+  seq_t                           rx_ack_word;
+  logic                           rx_pull;
+  logic                           rx_all_acked;
+  logic                           rx_duplicate;
+  logic                           rx_window_take;
+  logic                           rx_receive;
+  seq_t                           rx_rcv_nxt;
+  logic                           rx_keep;
+  seq_t                           rx_committed;
+  free_t                          rx_free_base;
+  logic                           rx_fin;
+  logic                           rx_state_valid;
+  tcp_state_e                     rx_state;
+  logic                           rx_finished;
+  logic                           rx_time_wait;
 
   // Closing
   logic                           close_now;
@@ -301,82 +282,66 @@ module tmq_oe_session_tcp
   logic                           open_kind_data;
   logic                           open_kind_sequenced;
 
-  assign flag_fin = p1_flags_q[TCP_FIN];
-  assign flag_syn = p1_flags_q[TCP_SYN];
-  assign flag_rst = p1_flags_q[TCP_RST];
-  assign flag_ack = p1_flags_q[TCP_ACK];
-
   assign nxt_at_end = snd_nxt_q == data_end_q;
   assign segment_kind_data = start_i.kind == SEGMENT_DATA || start_i.kind == SEGMENT_HEARTBEAT;
   assign open_kind_data = open_kind_q == SEGMENT_DATA || open_kind_q == SEGMENT_HEARTBEAT;
   assign open_kind_sequenced = open_kind_data || open_kind_q == SEGMENT_RETRANSMIT ||
       open_kind_q == SEGMENT_FIN;
 
-  // Compare a received segment with the session
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p1_valid_q <= 1'b0;
-    end else if (summary_valid_i) begin
-      p1_valid_q <= 1'b1;
-    end else if (apply) begin
-      p1_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (summary_valid_i) begin
-      p1_flags_q <= summary_i.flags;
-      p1_seq_q <= summary_i.seq;
-      p1_ack_q <= summary_i.ack;
-      p1_window_q <= summary_i.window;
-      p1_empty_q <= summary_i.length == '0;
-      p1_kept_q <= summary_i.kept != '0;
-      p1_acceptable_q <= summary_i.acceptable;
-      p1_ack_above_una_q <= seq_lt(snd_una_q, summary_i.ack);
-      p1_ack_beyond_q <= seq_lt(snd_max_q, summary_i.ack);
-      p1_ack_eq_una_q <= summary_i.ack == snd_una_q;
-      p1_ack_eq_max_q <= summary_i.ack == snd_max_q;
-      p1_ack_eq_first_q <= summary_i.ack == first_q;
-      p1_fin_sent_q <= fin_sent_q;
-      p1_una_below_max_q <= snd_una_q != snd_max_q;
-      p1_window_newer_q <= seq_lt(
-          wl1_q, summary_i.seq
-      ) || (summary_i.seq == wl1_q && !seq_lt(
-          summary_i.ack, wl2_q
-      ));
-      p1_seq_eq_rcv_q <= summary_i.seq == rcv_nxt_q;
-      p1_window_same_q <= summary_i.window == peer_window_q;
-      p1_end_q <= summary_i.seq + SEQ_W'(summary_i.length);
-      p1_rcv_kept_q <= rcv_nxt_q + SEQ_W'(summary_i.kept);
-      p1_rcv_fin_q <= rcv_nxt_q + SEQ_W'(summary_i.kept) + SEQ_W'(1);
-      p1_reply_ack_q     <= summary_i.seq + SEQ_W'(summary_i.length) +
-          SEQ_W'(summary_i.flags[TCP_SYN]) + SEQ_W'(summary_i.flags[TCP_FIN]);
-      p1_ack_word_q <= word_floor(summary_i.ack, first_q[2:0]);
-      p1_seq_next_q <= summary_i.seq + SEQ_W'(1);
-      p1_ahead_q <= summary_i.seq - rcv_nxt_q;
-      p1_committed_q <= committed_q + SEQ_W'(summary_i.kept);
-      p1_free_base_q <= free_base_q - FREE_W'(summary_i.kept);
-      p1_mss_q <= effective_mss(
-          session_cfg_i.mss, summary_i.mss_valid ? summary_i.mss : 16'(MSS_DEFAULT)
-      );
-    end
-  end
-
-  // Apply it unless a segment end or a command takes this cycle, which holds it one cycle
-  assign apply = p1_valid_q && !end_valid_i && !command_valid_i && !protocol_error_i;
-
-  // A payload segment beyond rcv_nxt in the window is not kept, but its ACK and window count
-  assign early_payload = !p1_acceptable_q && !p1_empty_q && p1_ahead_q[SEQ_W-1:WINDOW_W] == '0 &&
-      p1_ahead_q[WINDOW_W-1:0] != '0 && p1_ahead_q[WINDOW_W-1:0] < window_q;
-  assign take_fields = p1_acceptable_q || early_payload;
-  assign fin_in_order = p1_acceptable_q && p1_end_q == p1_rcv_kept_q;
-  assign fin_acked = fin_sent_q && p1_fin_sent_q && p1_ack_eq_max_q;
-  assign duplicate_ack = p1_ack_eq_una_q && p1_empty_q && !flag_syn && !flag_fin &&
-      p1_window_same_q && p1_una_below_max_q && sending(
-      state_q
+  // Received segment, applied unless a segment end or a command takes the cycle
+  tmq_oe_session_receive #(
+      .FREE_W(FREE_W)
+  ) u_receive (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .summary_valid_i(summary_valid_i),
+      .summary_i      (summary_i),
+      .mss_register_i (session_cfg_i.mss),
+      .hold_i         (end_valid_i || command_valid_i || protocol_error_i),
+      .state_i        (state_q),
+      .fin_sent_i     (fin_sent_q),
+      .first_i        (first_q),
+      .snd_una_i      (snd_una_q),
+      .snd_nxt_i      (snd_nxt_q),
+      .snd_max_i      (snd_max_q),
+      .wl1_i          (wl1_q),
+      .wl2_i          (wl2_q),
+      .peer_window_i  (peer_window_q),
+      .rcv_nxt_i      (rcv_nxt_q),
+      .window_i       (window_q),
+      .committed_i    (committed_q),
+      .free_base_i    (free_base_q),
+      .apply_o        (rx_apply),
+      .ack_owed_o     (rx_ack_owed),
+      .rst_o          (rx_rst),
+      .rst_seq_o      (rx_rst_seq),
+      .rst_ack_o      (rx_rst_ack),
+      .rst_with_ack_o (rx_rst_with_ack),
+      .reset_o        (rx_reset),
+      .establish_o    (rx_establish),
+      .mss_o          (rx_mss),
+      .seq_o          (rx_seq),
+      .ack_o          (rx_ack),
+      .window_o       (rx_window),
+      .advance_o      (rx_advance),
+      .ack_word_o     (rx_ack_word),
+      .pull_o         (rx_pull),
+      .all_acked_o    (rx_all_acked),
+      .duplicate_o    (rx_duplicate),
+      .window_take_o  (rx_window_take),
+      .receive_o      (rx_receive),
+      .rcv_nxt_o      (rx_rcv_nxt),
+      .keep_o         (rx_keep),
+      .committed_o    (rx_committed),
+      .free_base_o    (rx_free_base),
+      .fin_o          (rx_fin),
+      .state_valid_o  (rx_state_valid),
+      .state_o        (rx_state),
+      .finished_o     (rx_finished),
+      .time_wait_o    (rx_time_wait)
   );
 
-  assign rewind_apply = rewind_q && !open_q && !start_valid_i && !apply;
+  assign rewind_apply = rewind_q && !open_q && !start_valid_i && !rx_apply;
 
   // Next state, in rising priority: timers, segment start and end, the received segment,
   // commands, the session's end and CONNECT
@@ -529,177 +494,100 @@ module tmq_oe_session_tcp
     end
 
     // Received segment
-    if (apply) begin
-      unique case (state_q)
-        TCP_CLOSED: begin
-          if (!flag_rst) begin
-            rst_d = 1'b1;
-            if (flag_ack) begin
-              rst_seq_d      = p1_ack_q;
-              rst_ack_d      = '0;
-              rst_with_ack_d = 1'b0;
-            end else begin
-              rst_seq_d      = '0;
-              rst_ack_d      = p1_reply_ack_q;
-              rst_with_ack_d = 1'b1;
-            end
-          end
-        end
-        TCP_SYN_SENT: begin
-          if (flag_ack && !p1_ack_eq_first_q) begin
-            if (!flag_rst) begin
-              rst_d          = 1'b1;
-              rst_seq_d      = p1_ack_q;
-              rst_ack_d      = '0;
-              rst_with_ack_d = 1'b0;
-            end
-          end else if (flag_rst) begin
-            if (flag_ack) begin
-              close_now   = 1'b1;
-              close_error = ERROR_RESET;
-            end
-          end else if (flag_syn && flag_ack) begin
-            state_d       = TCP_ESTABLISHED;
-            rcv_nxt_d     = p1_seq_next_q;
-            snd_una_d     = first_q;
-            una_word_d    = first_q;
-            snd_nxt_d     = first_q;
-            data_end_d    = first_q;
-            snd_max_d     = first_q;
-            peer_window_d = p1_window_q;
-            wl1_d         = p1_seq_q;
-            wl2_d         = p1_ack_q;
-            mss_d         = p1_mss_q;
-            ack_owed_d    = 1'b1;
-            syn_owed_d    = 1'b0;
-            retries_d     = '0;
-            rto_d         = global_cfg_i.rto_initial;
-            resend_stop   = 1'b1;
-            resend_load   = 1'b0;
-          end
-        end
-        default: begin
-          if (!take_fields) begin
-            if (!flag_rst) begin
-              ack_owed_d = 1'b1;
-              if (state_q == TCP_TIME_WAIT && flag_fin) begin
-                resend_load  = 1'b1;
-                resend_value = global_cfg_i.time_wait;
-              end
-            end
-          end else if (flag_rst) begin
-            if (p1_acceptable_q && p1_seq_eq_rcv_q) begin
-              close_now   = 1'b1;
-              close_error = ERROR_RESET;
-            end else if (p1_acceptable_q) begin
-              ack_owed_d = 1'b1;
-            end
-          end else if (flag_syn || (flag_ack && p1_ack_beyond_q)) begin
-            ack_owed_d = 1'b1;
-          end else if (flag_ack) begin
-            // Acknowledgment
-            if (p1_ack_above_una_q) begin
-              snd_una_d    = p1_ack_q;
-              una_word_d   = p1_ack_word_q;
-              duplicates_d = '0;
-              retries_d    = '0;
-              rto_d        = global_cfg_i.rto_initial;
-              if (seq_lt(snd_nxt_q, p1_ack_word_q)) begin
-                snd_nxt_d = p1_ack_word_q;
-              end
-              if (p1_ack_eq_max_q) begin
-                resend_stop = 1'b1;
-                resend_load = 1'b0;
-              end else begin
-                resend_load  = 1'b1;
-                resend_value = global_cfg_i.rto_initial;
-              end
-              if (fin_acked) begin
-                unique case (state_q)
-                  TCP_FIN_WAIT_1: begin
-                    state_d      = TCP_FIN_WAIT_2;
-                    resend_stop  = 1'b0;
-                    resend_load  = 1'b1;
-                    resend_value = global_cfg_i.time_wait;
-                  end
-                  TCP_CLOSING: begin
-                    state_d      = TCP_TIME_WAIT;
-                    resend_stop  = 1'b0;
-                    resend_load  = 1'b1;
-                    resend_value = global_cfg_i.time_wait;
-                  end
-                  TCP_LAST_ACK: close_now = 1'b1;
-                  default: ;
-                endcase
-              end
-            end else if (duplicate_ack) begin
-              duplicate_d = 1'b1;
-              if (duplicates_q == 2'd2) begin
-                duplicates_d = '0;
-                rewind_d     = 1'b1;
-              end else begin
-                duplicates_d = duplicates_q + 2'd1;
-              end
-            end
+    if (rx_rst) begin
+      rst_d          = 1'b1;
+      rst_seq_d      = rx_rst_seq;
+      rst_ack_d      = rx_rst_ack;
+      rst_with_ack_d = rx_rst_with_ack;
+    end
+    if (rx_reset) begin
+      close_now   = 1'b1;
+      close_error = ERROR_RESET;
+    end
+    if (rx_finished) begin
+      close_now = 1'b1;
+    end
+    if (rx_ack_owed) begin
+      ack_owed_d = 1'b1;
+    end
+    if (rx_establish) begin
+      snd_una_d     = first_q;
+      una_word_d    = first_q;
+      snd_nxt_d     = first_q;
+      data_end_d    = first_q;
+      snd_max_d     = first_q;
+      peer_window_d = rx_window;
+      wl1_d         = rx_seq;
+      wl2_d         = rx_ack;
+      mss_d         = rx_mss;
+      syn_owed_d    = 1'b0;
+      retries_d     = '0;
+      rto_d         = global_cfg_i.rto_initial;
+      resend_stop   = 1'b1;
+      resend_load   = 1'b0;
+    end
 
-            // Peer window by the segment and ACK numbers that last set it
-            if (p1_window_newer_q) begin
-              peer_window_d = p1_window_q;
-              wl1_d         = p1_seq_q;
-              wl2_d         = p1_ack_q;
-              if (p1_window_q != '0) begin
-                probe_owed_d = 1'b0;
-              end
-            end
+    // Acknowledgment and duplicates
+    if (rx_advance) begin
+      snd_una_d    = rx_ack;
+      una_word_d   = rx_ack_word;
+      duplicates_d = '0;
+      retries_d    = '0;
+      rto_d        = global_cfg_i.rto_initial;
+      if (rx_pull) begin
+        snd_nxt_d = rx_ack_word;
+      end
+      resend_stop  = rx_all_acked;
+      resend_load  = !rx_all_acked;
+      resend_value = global_cfg_i.rto_initial;
+    end
+    if (rx_duplicate) begin
+      duplicate_d = 1'b1;
+      if (duplicates_q == 2'd2) begin
+        duplicates_d = '0;
+        rewind_d     = 1'b1;
+      end else begin
+        duplicates_d = duplicates_q + 2'd1;
+      end
+    end
 
-            // Payload and FIN
-            if (early_payload) begin
-              ack_owed_d = 1'b1;
-            end else if (receiving(state_q)) begin
-              if (p1_kept_q) begin
-                rcv_nxt_d   = p1_rcv_kept_q;
-                committed_d = p1_committed_q;
-                free_base_d = p1_free_base_q;
-                if (global_cfg_i.delayed_ack == '0) begin
-                  ack_owed_d = 1'b1;
-                end else if (!delayed_running) begin
-                  delayed_load = 1'b1;
-                end
-              end else if (!p1_empty_q) begin
-                ack_owed_d = 1'b1;
-              end
-              if (flag_fin && fin_in_order) begin
-                rcv_nxt_d    = p1_rcv_fin_q;
-                ack_owed_d   = 1'b1;
-                delayed_load = 1'b0;
-                delayed_stop = 1'b1;
-                unique case (state_q)
-                  TCP_ESTABLISHED: begin
-                    state_d     = TCP_CLOSE_WAIT;
-                    orders_on_d = 1'b0;
-                  end
-                  TCP_FIN_WAIT_1: state_d = fin_acked ? TCP_TIME_WAIT : TCP_CLOSING;
-                  default: state_d = TCP_TIME_WAIT;
-                endcase
-                if (state_q == TCP_FIN_WAIT_2 || (state_q == TCP_FIN_WAIT_1 && fin_acked)) begin
-                  resend_stop  = 1'b0;
-                  resend_load  = 1'b1;
-                  resend_value = global_cfg_i.time_wait;
-                end
-              end else if (flag_fin) begin
-                ack_owed_d = 1'b1;
-              end
-            end else if (flag_fin || !p1_empty_q) begin
-              ack_owed_d = 1'b1;
-              if (state_q == TCP_TIME_WAIT && flag_fin) begin
-                resend_stop  = 1'b0;
-                resend_load  = 1'b1;
-                resend_value = global_cfg_i.time_wait;
-              end
-            end
-          end
-        end
-      endcase
+    // Peer window
+    if (rx_window_take) begin
+      peer_window_d = rx_window;
+      wl1_d         = rx_seq;
+      wl2_d         = rx_ack;
+      if (rx_window != '0) begin
+        probe_owed_d = 1'b0;
+      end
+    end
+
+    // Payload, FIN and the states they lead to
+    if (rx_receive) begin
+      rcv_nxt_d = rx_rcv_nxt;
+    end
+    if (rx_keep) begin
+      committed_d = rx_committed;
+      free_base_d = rx_free_base;
+      if (global_cfg_i.delayed_ack == '0) begin
+        ack_owed_d = 1'b1;
+      end else if (!delayed_running) begin
+        delayed_load = 1'b1;
+      end
+    end
+    if (rx_fin) begin
+      delayed_load = 1'b0;
+      delayed_stop = 1'b1;
+    end
+    if (rx_state_valid) begin
+      state_d = rx_state;
+      if (rx_state != TCP_ESTABLISHED) begin
+        orders_on_d = 1'b0;
+      end
+    end
+    if (rx_time_wait) begin
+      resend_stop  = 1'b0;
+      resend_load  = 1'b1;
+      resend_value = global_cfg_i.time_wait;
     end
 
     // Commands
@@ -964,7 +852,7 @@ module tmq_oe_session_tcp
       heartbeat_q <= heartbeat_d;
       ip_id_q <= ip_id_d;
       retransmissions_q <= retransmissions_d;
-      settle_q          <= (apply || start_valid_i || end_valid_i || rewind_apply || command_valid_i) ?
+      settle_q          <= (rx_apply || start_valid_i || end_valid_i || rewind_apply || command_valid_i) ?
           SETTLE_W'(SETTLE) : settle_q - SETTLE_W'(settle_q != '0);
       data_waits_q <= (!queue_empty_i && new_data_state(
           state_q
@@ -1123,9 +1011,6 @@ module tmq_oe_session_tcp
   else $error("tmq_oe_session_tcp: heartbeat timer outside ESTABLISHED");
 
   // Inputs
-  assert property (@(posedge clk) disable iff (!rst_ni) summary_valid_i |-> !p1_valid_q)
-  else $error("tmq_oe_session_tcp: summary while the previous one waits");
-
   assert property (@(posedge clk) disable iff (!rst_ni)
     command_valid_i && command_i == COMMAND_CONNECT |-> state_q == TCP_CLOSED && end_q == END_IDLE)
   else $error("tmq_oe_session_tcp: CONNECT outside CLOSED or during the sweep");
