@@ -907,9 +907,11 @@ module tmq_oe_session_tcp
     want_o.ack = ack_owed_q && synchronized(state_q) && !open_q;
     want_o.retransmit = sending(state_q) && !open_q && !rewind_q && settle_q == '0 &&
         retransmit_limit != '0;
-    want_o.fin = !open_q && !rewind_q && nxt_at_end &&
-        ((fin_sent_q && sending(state_q) && !new_data_state(state_q)) ||
-         (!fin_sent_q && close_q && queue_empty_i && new_data_state(state_q)));
+    // A FIN to send again is wanted through the whole resend, so that it can ride on the
+    // last resent segment
+    want_o.fin = !open_q && !rewind_q &&
+        ((fin_sent_q && sending(state_q) && !new_data_state(state_q) && snd_nxt_q != snd_max_q) ||
+         (!fin_sent_q && close_q && queue_empty_i && new_data_state(state_q) && nxt_at_end));
     want_o.data = new_data_state(state_q) && !fin_sent_q && !open_q && !rewind_q && nxt_at_end &&
         new_limit >= 16'd8;
     want_o.probe = probe_owed_q && peer_window_q == '0 && sending(state_q) && !open_q;

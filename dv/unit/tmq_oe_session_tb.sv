@@ -936,6 +936,34 @@ module tmq_oe_session_tb;
     end_case();
   endtask
 
+  task automatic case_fin_resend();
+    seq_t fin;
+    begin_case("fin_resend");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    send_data(0, 16);
+    issue(0, COMMAND_CLOSE);
+    expect_want_within(0, WANT_FIN, 4, "FIN after the data");
+    fin = want[0].snd_nxt;
+    expect_that(fin == ISS[0] + 17, "FIN after 16 bytes");
+    send_segment(0, SEGMENT_FIN, fin, 0, FLAG_FIN | FLAG_ACK, 1'b1);
+    expect_state_within(0, TCP_FIN_WAIT_1, 3, "FIN sent");
+    expect_want_within(0, WANT_RETRANSMIT, ticks(RTO_INITIAL) + TIMER_SLACK, "timeout");
+    expect_that(want[0].fin && want[0].snd_nxt == ISS[0] + 1,
+                "FIN wanted again through the resend");
+    expect_that(want[0].retransmit_limit == 16'd16, $sformatf(
+                "retransmit limit %0d", want[0].retransmit_limit));
+
+    // The FIN rides on the last resent segment
+    send_segment(0, SEGMENT_RETRANSMIT, ISS[0] + 1, 16, FLAG_FIN | FLAG_ACK, 1'b1);
+    idle(3);
+    expect_that(status[0].snd_nxt == fin + 1 && status[0].snd_max == fin + 1,
+                "resend and FIN committed");
+    expect_that(!want[0].fin && !want[0].retransmit, "nothing left to resend");
+    peer_ack(0, fin + 1, PEER_WINDOW);
+    expect_state_within(0, TCP_FIN_WAIT_2, 3, "FIN acknowledged after the resend");
+    end_case();
+  endtask
+
   task automatic case_syn_on_established();
     seq_t una;
     begin_case("syn_on_established");
@@ -1267,6 +1295,7 @@ module tmq_oe_session_tb;
     case_fin_passive_close();
     case_simultaneous_close();
     case_time_wait_fin_again();
+    case_fin_resend();
     case_syn_on_established();
     case_ack_beyond_snd_max();
     case_closed_frame();
