@@ -19,6 +19,8 @@ module tmq_oe_decode
     output logic          [SESSIONS-1:0]            heartbeat_o,
     output logic          [SESSIONS-1:0]            protocol_error_o,
     output decode_error_t                           error_o,
+    output logic          [SESSIONS-1:0]            idle_o,
+    output logic                                    sw_written_o,
 
     output logic                 ring_read_o,
     output logic [SESSION_W-1:0] ring_session_o,
@@ -152,6 +154,18 @@ module tmq_oe_decode
     assign wants[s] = !stopped_q[s] && !start_i[s] && available[s] != '0 &&
         available[s] >= INDEX_W'(need_q[s]) && !(wait_answer_q[s] && answer_valid_q) &&
         !(wait_fifo_q[s] && fifo_free < FIFO_COUNT_W'(need_q[s]));
+  end
+
+  // Report a session idle once no whole message of it is left to decode. A software message
+  // waiting for room in the FIFO does not count, so that a session's end never waits on
+  // software reads.
+  for (genvar s = 0; s < SESSIONS; s++) begin : g_idle
+    assign idle_o[s] = (stopped_q[s] || wait_fifo_q[s] || available[s] == '0 ||
+        available[s] < INDEX_W'(need_q[s])) &&
+        !(read_valid_q && read_session_q == session_t'(s)) &&
+        !(decode_valid_q && decode_session_q == session_t'(s)) &&
+        !(lock_valid_q && !lock_software_q && lock_session_q == session_t'(s)) &&
+        !(answer_valid_q && answer_q.session == session_t'(s));
   end
 
   // Widen to every session number, so a pick never reads past the vector
@@ -494,6 +508,7 @@ module tmq_oe_decode
     end
   end
 
+  assign sw_written_o     = fifo_write && fifo_last;
   assign heartbeat_o      = heartbeat_q;
   assign protocol_error_o = protocol_error_q;
   assign error_o          = error_q;

@@ -20,6 +20,7 @@ module tmq_oe_sendq
     input  msg_t                             push_msg_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic [ SESSIONS-1:0][FREE_W-1:0] free_o,
+    output logic [ SESSIONS-1:0]             empty_o,
 
     input verdict_event_t verdict_i,
 
@@ -340,6 +341,11 @@ module tmq_oe_sendq
         end
       end
     end
+  end
+
+  // Empty queues, for the FIN after the last message
+  for (genvar s = 0; s < SESSIONS; s++) begin : g_empty
+    assign empty_o[s] = used_q[s] == '0;
   end
 
   // Free entries for orders, keeping one for a software message and one for a heartbeat

@@ -68,6 +68,9 @@ module tmq_oe_decode_tb;
   logic [SESSIONS-1:0][SEQ_W-1:0] consumed;
   logic [SESSIONS-1:0] heartbeat;
   logic [SESSIONS-1:0] protocol_error;
+  logic [SESSIONS-1:0] idle;
+  logic                sw_written;
+  int unsigned         sw_written_count;
   decode_error_t error;
   logic ring_read;
   logic [SESSION_W-1:0] ring_session;
@@ -204,6 +207,8 @@ module tmq_oe_decode_tb;
       .heartbeat_o     (heartbeat),
       .protocol_error_o(protocol_error),
       .error_o         (error),
+      .idle_o          (idle),
+      .sw_written_o    (sw_written),
       .ring_read_o     (ring_read),
       .ring_session_o  (ring_session),
       .ring_address_o  (ring_address),
@@ -761,9 +766,19 @@ module tmq_oe_decode_tb;
     end
   endtask
 
+  // Count software messages as the FIFO takes them
+  always @(posedge clk) begin
+    if (rst_n && sw_written) begin
+      sw_written_count++;
+    end
+  end
+
   // Check what a drained phase left behind
   task automatic check_drained();
     for (int s = 0; s < SESSIONS; s++) begin
+      if (!idle[s]) begin
+        mismatch($sformatf("session %0d not idle after draining", s));
+      end
       if (consumed[s] != expected_consumed[s]) begin
         mismatch($sformatf(
                  "session %0d consumed %0d, expected %0d", s, consumed[s], expected_consumed[s]));
@@ -798,6 +813,7 @@ module tmq_oe_decode_tb;
     errors = 0;
     answers_seen = 0;
     software_seen = 0;
+    sw_written_count = 0;
     errors_seen = 0;
     restarts = 0;
     replays = 0;
@@ -816,6 +832,11 @@ module tmq_oe_decode_tb;
         replays_answer, replays_fifo, errors);
     if (!covered) begin
       $display("decode: %s: phase did not reach its case", phase);
+    end
+    // Every message read by software was counted into the FIFO, dropped ones aside
+    if (sw_written_count + drops < software_seen) begin
+      mismatch($sformatf("%0d software messages counted into the FIFO, %0d read",
+                         sw_written_count, software_seen));
     end
     if (errors == 0 && covered) begin
       passed++;

@@ -55,6 +55,7 @@ module tmq_oe_sendq_tb;
   logic [SESSION_W-1:0] push_session;
   msg_t push_msg;
   logic [SESSIONS-1:0][FREE_W-1:0] free;
+  logic [SESSIONS-1:0] queue_empty;
   verdict_event_t verdict;
   logic removal_valid;
   logic removal_ready;
@@ -93,6 +94,7 @@ module tmq_oe_sendq_tb;
       .push_session_i     (push_session),
       .push_msg_i         (push_msg),
       .free_o             (free),
+      .empty_o            (queue_empty),
       .verdict_i          (verdict),
       .removal_valid_o    (removal_valid),
       .removal_ready_i    (removal_ready),
@@ -981,7 +983,8 @@ module tmq_oe_sendq_tb;
       empty = !sw_busy && !sw_send_valid && !heartbeat_valid && removals.size() == 0 &&
           tx_state == TX_IDLE && verdicts_due.size() == 0;
       for (int s = 0; s < SESSIONS; s++) begin
-        empty &= queue[s].size() == 0 && flushes_pending[s] == 0 && free[s] == FREE_W'(DEPTH - 2);
+        empty &= queue[s].size() == 0 && flushes_pending[s] == 0 && free[s] == FREE_W'(DEPTH - 2) &&
+            queue_empty[s];
       end
       if (empty) break;
     end
