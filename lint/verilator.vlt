@@ -58,6 +58,10 @@ lint_off -rule VARHIDDEN -file "*rtl/tmq_decision_tokens.sv" -match "*'step'*"
 lint_off -rule DECLFILENAME -file "*dv/oe/exchange/tmq_oe_exchange_pkg.sv" -match "*CLASS name: 'tmq_oe_*'"
 lint_off -rule DECLFILENAME -file "*dv/oe/exchange/tmq_oe_exchange_selftest.sv" -match "*CLASS name: 'tmq_oe_client'"
 
+// The decoder's record of a protocol error (type and length) has no register yet: software
+// sees the error as the session's last error and the PROTOCOL_ERRORS counter
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tmq_oe_top.sv" -match "*'decode_error'*"
+
 // Coverage exclusions
 
 // A stage command's derivation runs at least four divisions, far longer than the 24-cycle

@@ -442,19 +442,29 @@ module tmq_oe_sendq
   // Session decisions: flush, walk, head skip, commit and abort
   assign end_frame = frame_active_q && (tx_commit_i || tx_abort_i);
 
+  // Keep the flush flags apart from the frame's end, which the transmit unit decides from them
   always_comb begin
     for (int s = 0; s < SESSIONS; s++) begin
-      locked[s] = frame_active_q && frame_session_q == SESSION_W'(s);
-      commit_here[s] = tx_commit_i && locked[s];
-      abort_here[s] = tx_abort_i && locked[s];
-      commit_entries[s] = commit_here[s] ? frame_entries_q : '0;
-
       doom_pending[s] = 1'b0;
       for (int e = 0; e < DEPTH; e++) begin
         doom_pending[s] |= doomed_q[s][e];
       end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SESSIONS; s++) begin
+      locked[s] = frame_active_q && frame_session_q == SESSION_W'(s);
       queried[s]  = tx_query_i.valid && tx_query_i.session == SESSION_W'(s);
       flush_go[s] = doom_pending[s] && !locked[s] && !queried[s];
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SESSIONS; s++) begin
+      commit_here[s] = tx_commit_i && locked[s];
+      abort_here[s] = tx_abort_i && locked[s];
+      commit_entries[s] = commit_here[s] ? frame_entries_q : '0;
     end
   end
 
