@@ -3268,3 +3268,218 @@ late verdicts, resends from the ring, a FIN carried on the last resent segment w
 sum that needs both carries, orders-off flushes, all of these at once, and reset in mid-traffic
 with an offer in the first cycle after it. The unit passes the lint targets and the elaboration
 check on its own. It has not been synthesized or timed.
+
+Order-entry sessions
+~~~~~~~~~~~~~~~~~~~~
+
+The session unit (``tmq_oe_session``) holds the TCP client of each session: its state, the
+send and receive sequence variables, the peer's window, the duplicate count, the retransmission
+timeout and its retries, and the owed ACK, RST, SYN and probe. Each session is an instance of
+``tmq_oe_session_tcp`` with a received-segment stage (``tmq_oe_session_receive``), a send-limit
+pipeline (``tmq_oe_session_limits``) and four timers (``tmq_oe_session_timer``). The top of the
+unit divides ``clk`` into the timer tick, registers the receive unit's summary, steers commands,
+summaries and segment reports to their session, and offers one heartbeat request at a time to
+the send queue, lowest session first.
+
+Sequence variables
+^^^^^^^^^^^^^^^^^^
+
+Besides snd_una, snd_nxt and snd_max, each session keeps the end of committed data (snd_max
+without the FIN) and snd_una rounded down to its word of the stream. Words start at ISS + 1, so
+the rounding subtracts ``(x - ISS - 1) mod 8``. These values keep the order that the
+specification requires, snd_una's word <= snd_nxt <= snd_max, in every cycle: an ACK that
+advances snd_una also pulls snd_nxt up to the new word in the same cycle, a move back sets
+snd_nxt to the word, and a commit only raises snd_nxt.
+
+A commit advances snd_nxt to the larger of itself and the segment's end only when snd_nxt
+equalled the segment's sequence number in the cycle of its start and no move back is pending.
+A move back that happened between the transmit unit's choice and the start therefore keeps its
+effect. A move back decided while a segment of the session is open waits for the segment's
+end, and is applied in the first cycle with no segment open, no start and no received segment
+being applied.
+
+Received segments
+^^^^^^^^^^^^^^^^^
+
+A summary is registered at the top of the unit, compared with the session in the next cycle,
+and applied in the cycle after that, so ``session_receive_t`` changes three cycles after the
+summary. The compare stage holds every 32-bit add and compare (ACK against snd_una and snd_max,
+the window's sequence and ACK numbers against the ones that last set it, rcv_nxt plus the kept
+bytes, the reply RST's acknowledgment number, the ACK rounded down to its word, the committed
+count and the free ring). The apply stage only selects between those results and the table of
+the specification. A segment end, a command or a protocol error of the session in the apply
+cycle holds the summary for one cycle. Summaries must come at least four cycles apart, which
+back-to-back minimum frames always are.
+
+The session takes the ACK and window of a payload segment that starts beyond rcv_nxt inside the
+advertised window, although the receive unit marks it not acceptable, and owes an ACK for it.
+Kept bytes count only in ESTABLISHED, FIN_WAIT_1 and FIN_WAIT_2 and only for a segment whose
+ACK the session takes. The receive unit must therefore follow ``committed`` and ``rcv_nxt`` of
+``session_receive_t`` rather than the bytes it kept.
+
+The advertised window is ``rx_ring_bytes`` minus committed plus consumed, capped at 65,535,
+and is computed in the cycle that committed changes, so rcv_nxt, committed and the window always
+move together. A window update is owed when the registered window rises from below the smaller
+of the MSS and ``rx_ring_bytes`` to that value or more in ESTABLISHED, FIN_WAIT_1 or
+FIN_WAIT_2.
+
+Wants and limits
+^^^^^^^^^^^^^^^^
+
+``session_want_t`` is taken from the session's registers. Every want is low while the session
+has a segment open, from the cycle after its start to the cycle of its end, so a segment end in
+cycle T shows in the wants from T + 1.
+
+.. list-table:: Wants of a session
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Want
+     - Raised when
+   * - ``rst``
+     - An RST is owed: ABORT, the retry limit, a FIN_WAIT_2 timeout or a protocol error (at
+       snd_nxt with ACK of rcv_nxt), a wrong ACK in SYN_SENT (at the ACK, without ACK), or a
+       segment for a closed session
+   * - ``syn``
+     - SYN_SENT, at CONNECT and at each SYN timeout below the retry limit
+   * - ``ack``
+     - A pure ACK is owed and the session is synchronized
+   * - ``retransmit``
+     - A move back has been applied and ``retransmit_limit`` holds a word, five cycles after
+       the last change of the values it is computed from
+   * - ``fin``
+     - CLOSE was taken, the send queue is empty and snd_nxt = snd_max, or a FIN already sent
+       must go again (snd_nxt below snd_max), together with ``retransmit``
+   * - ``data``
+     - ESTABLISHED or CLOSE_WAIT, no FIN sent, snd_nxt = snd_max, no move back pending and
+       ``new_limit`` of at least 8
+   * - ``probe``
+     - A persist expiry with the peer's window still 0
+
+``new_limit`` is the smaller of the peer's window and ``tx_ring_bytes``, less the bytes from
+snd_una to the end of data. While a new-data segment is open, its length counts as sent, so the
+limit is already exact in the cycle after a commit and is low for two cycles after an abort.
+``retransmit_limit`` is the distance from snd_nxt to the smaller of the end of data and the last
+word at or below snd_una plus the window, in words. Both come out of short pipelines with one
+adder a stage, and ``mss`` is registered when the SYN-ACK is applied.
+
+Timers
+^^^^^^
+
+A tick divider counts ``clk`` cycles and pulses the tick every TICK_DIVIDER cycles, or never
+at 0. A timer loaded with N expires at the Nth tick after its load, so it runs between N - 1 and
+N ticks, and a load of 0 expires at the first tick. Each session has four timers.
+
+.. list-table:: Timers of a session
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Timer
+     - Use
+   * - Retransmission
+     - The SYN timer in SYN_SENT, loaded at each SYN's start. The retransmission timer while
+       data or a FIN is outstanding. The TIME_WAIT and FIN_WAIT_2 timers, loaded with the
+       TIME_WAIT setting, since nothing is outstanding in those states.
+   * - Delayed ACK
+     - Loaded by kept payload if not running, stopped by the start of any segment that carries
+       an ACK
+   * - Persist
+     - Runs while the session may send, the peer's window is 0 and data waits, and reloads
+       after each expiry
+   * - Heartbeat
+     - Runs in ESTABLISHED before CLOSE with HEARTBEAT_IDLE above 0, and reloads at the
+       commit of every segment with payload and after each expiry
+
+HEARTBEAT_IDLE 0 turns heartbeats off. An expiry of the retransmission timer in the cycle of an
+advancing ACK still moves snd_nxt back, which only resends bytes once more.
+
+Session end
+^^^^^^^^^^^
+
+A session that reaches CLOSED pulses ``loss_o``, clears its wants but a pending RST, stops its
+timers and sets STATE bit 5. It then waits for the send queue's ``flush_done_i`` and for the
+decoder to have consumed every committed byte or to report the session idle (a partial message
+at the end is never decoded), unless the end was a protocol error. It then pulses
+``sweep_request_o``, waits for ``sweep_busy_i`` to fall, clears STATE bit 5 and pulses the
+alert. CONNECT pulses ``decode_start_o`` and clears the identification counter, the last error
+and the session's retransmission count.
+
+Ports
+^^^^^
+
+.. list-table:: Session unit ports
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Port
+     - Dir
+     - Function
+   * - ``global_cfg_i``, ``session_cfg_i``
+     - in
+     - Timer settings, tick divider, ISS and MSS registers
+   * - ``command_valid_i``, ``command_session_i``, ``command_i``
+     - in
+     - Session command, already checked against the state by configuration
+   * - ``summary_i``
+     - in
+     - Received segment summary (``segment_summary_t``)
+   * - ``segment_start_i``, ``segment_end_i``
+     - in
+     - Segment reports of the transmit unit
+   * - ``want_o``, ``receive_o``, ``status_o``
+     - out
+     - ``session_want_t``, ``session_receive_t`` per session, ``session_status_t`` per
+       session block (zero past ``sessions``)
+   * - ``decode_start_o``, ``committed_o``, ``consumed_i``, ``decode_idle_i``,
+       ``protocol_error_i``
+     - out, out, in, in, in
+     - Decoder start at CONNECT, committed and consumed byte counts, decoder idle, protocol
+       error
+   * - ``queue_empty_i``
+     - in
+     - No message of the session in the send queue
+   * - ``heartbeat_valid_o``, ``heartbeat_ready_i``, ``heartbeat_session_o``
+     - out, in, out
+     - Heartbeat request to the send queue
+   * - ``orders_off_o``, ``loss_o``, ``flush_done_i``
+     - out, out, in
+     - Flush pulses to the send queue and its flush done
+   * - ``orders_open_o``, ``sweep_request_o``, ``sweep_busy_i``
+     - out, out, in
+     - ESTABLISHED with ORDERS_ON, and the sweep of the orders unit
+   * - ``count_step_o``
+     - out
+     - Counter steps, DUPLICATE_ACKS only
+
+Decisions beyond the specification
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+* ORDERS_ON after CLOSE leaves orders closed, since the FIN must follow the last message.
+* Leaving ESTABLISHED for CLOSE_WAIT clears ORDERS_ON without flushing the queue, and queued
+  messages still go before the FIN.
+* A FIN that is not in order, a FIN or payload after the peer's FIN, and a SYN on a
+  synchronized session each owe an ACK at once.
+* The SYN retry limit closes the session without an RST. ABORT in SYN_SENT sends an RST with
+  ACK of 0.
+* The session's RETRANSMISSIONS register is cleared at CONNECT.
+
+Verification
+^^^^^^^^^^^^
+
+The unit testbench (``tmq_oe_session_tb``, run by ``make unit``) drives two sessions, one
+whose sequence space wraps soon after its SYN, with behavioural stand-ins for the send queue,
+the orders unit and the decoder, and plays the transmit unit's segment reports and the receive
+unit's summaries by hand. Its expected values are worked out from the specification. Its cases
+are the handshake, SYN retries with doubling up to the retry limit, RST and a wrong ACK in
+SYN_SENT, data acknowledged, duplicate ACKs, timeouts with doubling up to the retry limit, window
+updates, the delayed ACK, probes, FIN both ways, simultaneous close, TIME_WAIT with a FIN again,
+a FIN resent on the last resent segment, SYN on an established session, an ACK beyond snd_max,
+a segment for a closed session, RSTs in and out of the window, the session end after ABORT,
+after a protocol error and with a partial message, a stopped tick, and reset in mid-traffic
+with a CONNECT right after it. Each counterexample and rule of the protocol models has a case
+of its own: a third duplicate ACK meeting a frame on the wire, an ACK past snd_nxt during a
+resend, an ACK ending mid-word, a resend bounded by the window, acceptance of segments beyond
+rcv_nxt, a receive ring smaller than the MSS, the FIN_WAIT_2 timeout and a commit after
+ORDERS_OFF. All 31 cases pass in the simulator and in Verilator with assertions on. The unit
+passes both lint tools and the elaboration check for latches, loops and undriven nets on its
+own. It has not been synthesized or timed.
