@@ -74,12 +74,15 @@ OE_SESSION := tmq_oe_session
 OE_SESSION_TB_TOP := tmq_oe_session_tb
 OE_SESSION_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_oe_session_timer.sv rtl/tmq_oe_session_limits.sv \
   rtl/tmq_oe_session_receive.sv rtl/tmq_oe_session_tcp.sv rtl/tmq_oe_session.sv dv/unit/tmq_oe_session_tb.sv
+OE_RX := tmq_oe_rx
+OE_RX_TB_TOP := tmq_oe_rx_tb
+OE_RX_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_oe_rx_assemble.sv rtl/tmq_oe_rx.sv dv/unit/tmq_oe_rx_tb.sv
 
 # Unit testbenches, each top with its sources; the chain benches run the builder into the engine
 # and the engine through the gate, and the FIFO bench runs the gate's output FIFO at RAM sizes
 UNIT_TOPS := $(RECIP_TB_TOP) $(TOKENS_TB_TOP) $(REPLAY_TB_TOP) $(LEVELS_TB_TOP) $(CHAIN_TB_TOP) \
   $(RISK_CHAIN_TB_TOP) $(RISK_FIFO_TB_TOP) $(OE_CONFIG_TB_TOP) $(OE_DECODE_TB_TOP) $(OE_EXCHANGE_TB_TOP) \
-  $(OE_SENDQ_TB_TOP) $(OE_TX_TB_TOP) $(OE_SESSION_TB_TOP)
+  $(OE_SENDQ_TB_TOP) $(OE_TX_TB_TOP) $(OE_SESSION_TB_TOP) $(OE_RX_TB_TOP)
 $(RECIP_TB_TOP)_SOURCES := $(RECIP_SOURCES)
 $(TOKENS_TB_TOP)_SOURCES := $(TOKENS_SOURCES)
 $(REPLAY_TB_TOP)_SOURCES := $(REPLAY_SOURCES)
@@ -93,6 +96,7 @@ $(OE_EXCHANGE_TB_TOP)_SOURCES := $(OE_EXCHANGE_SOURCES)
 $(OE_SENDQ_TB_TOP)_SOURCES := $(OE_SENDQ_SOURCES)
 $(OE_TX_TB_TOP)_SOURCES := $(OE_TX_SOURCES)
 $(OE_SESSION_TB_TOP)_SOURCES := $(OE_SESSION_SOURCES)
+$(OE_RX_TB_TOP)_SOURCES := $(OE_RX_SOURCES)
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -226,7 +230,13 @@ lint-oe:
 	@echo "lint: $(OE_SESSION_TB_TOP)"
 	$(VERILATOR_LINT) --top-module $(OE_SESSION_TB_TOP) $(OE_SESSION_SOURCES)
 	$(SLANG_LINT) --top $(OE_SESSION_TB_TOP) $(OE_SESSION_SOURCES)
-	@echo "lint: 12 order-entry builds clean"
+	@echo "lint: $(OE_RX)"
+	$(VERILATOR_LINT) --top-module $(OE_RX) -f $(OE_RTL_F) -f $(MACROS_F)
+	$(SLANG_LINT) --top $(OE_RX) -f $(OE_RTL_F) -f $(MACROS_F)
+	@echo "lint: $(OE_RX_TB_TOP)"
+	$(VERILATOR_LINT) --top-module $(OE_RX_TB_TOP) $(OE_RX_SOURCES)
+	$(SLANG_LINT) --top $(OE_RX_TB_TOP) $(OE_RX_SOURCES)
+	@echo "lint: 14 order-entry builds clean"
 
 # Run one unit testbench and add its closing line to the running sums. A bench that exits with
 # an error or prints no closing line counts one failure more.
