@@ -3483,3 +3483,164 @@ rcv_nxt, a receive ring smaller than the MSS, the FIN_WAIT_2 timeout and a commi
 ORDERS_OFF. All 31 cases pass in the simulator and in Verilator with assertions on. The unit
 passes both lint tools and the elaboration check for latches, loops and undriven nets on its
 own. It has not been synthesized or timed.
+
+Order-entry receive
+~~~~~~~~~~~~~~~~~~~
+
+The receive unit (``tmq_oe_rx``) parses each frame of the MAC receive port at one beat a cycle,
+checks it, matches it to a session, trims its payload against the session's rcv_nxt and window,
+and writes the kept bytes into the session's receive ring as whole words. At the end of a frame
+that passes every check it gives the session unit a ``segment_summary_t``. The word assembly
+sits in a submodule (``tmq_oe_rx_assemble``).
+
+Every beat is registered once as it arrives. In this header stage each field is taken from its
+beat by the beat's number in the frame, and the IP and TCP checksums are summed. Each sum is
+kept as a carry-save pair of 16-bit words whose carries out of bit 15 wrap to bit 0, so a beat
+adds in three full-adder levels with no carry chain. A pair is 0 modulo 65,535 exactly when its
+two words are complements, both all ones or both zero, so the TCP checksum is judged in the
+cycle of the last beat. The TCP sum starts at byte 26, which brings in both addresses of the
+pseudo-header, and the word of bytes 24 and 25 carries the rest of it (the IP total length minus
+14). Bytes past the IP total length are left out of the sum.
+
+The peer IP address (bytes 26 to 29) and both ports (bytes 34 to 37) are compared with the
+settings of every session at beat 4. A session that is not CLOSED is taken before a closed one,
+and the lowest number wins among equals. At beat 5 the unit reads the session's
+``session_receive_t`` and places the payload in two steps.
+
+.. list-table:: Payload placement
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Step
+     - Work
+   * - Beat 5
+     - rcv_nxt - SEQ and SEQ - rcv_nxt, the payload length (IP total length - 20 - 4 x data
+       offset), its span with the FIN, and the frame offsets of the first payload byte and of
+       the window's right edge
+   * - Next cycle
+     - Acceptability, the kept byte count, and the frame offsets of the first kept byte and of
+       the byte after the last one
+
+A segment with payload or FIN is acceptable when the window is open and rcv_nxt - SEQ is below
+its span. A segment with neither is acceptable when SEQ - rcv_nxt is below the window, or when
+SEQ = rcv_nxt with the window closed. The kept bytes are the payload from rcv_nxt up to the
+window's right edge, min(length - (rcv_nxt - SEQ), window), and they are kept only when all of
+these hold: the checks up to the IP checksum pass, the session is matched and not CLOSED, its
+state is ESTABLISHED, FIN_WAIT_1 or FIN_WAIT_2, ACK is set, SYN and RST are clear, the window is
+open, and the payload reaches past rcv_nxt. Otherwise the summary reports 0 kept bytes.
+
+Word assembly
+^^^^^^^^^^^^^
+
+After the header stage each beat passes a lane stage and a merge stage. The lane stage marks the
+lanes inside the kept range and rotates the beat by (committed count - first kept offset) mod 8
+lanes, so that every kept byte sits at its lane of the ring word. The merge stage puts the kept
+lanes into the open word, writes the word to the ring in the cycle that its lane 7 is filled,
+and opens the next word with the rest of the beat. Kept bytes are contiguous, so a beat never
+completes more than one word. The word address is the committed count plus the byte's offset
+from rcv_nxt, divided by 8, modulo the ring's words. Words are written as they complete, even
+when the frame fails later, because the decoder reads only committed bytes and the window keeps
+every write inside the ring's free space.
+
+The first word of a frame starts from a saved word that holds the committed bytes below the
+committed count. Each session has two saved words, each tagged with the low 17 bits of a
+committed count. At the end of a frame that passed, the unit saves the word that the frame
+started from, tagged with the committed count it read, and the word that the frame ended on,
+tagged with that count plus the kept bytes. The next frame starts from the word whose tag
+matches the session's committed count at its beat 5. The session unit may still drop a segment
+with kept bytes (an ACK beyond snd_max is one case), and its committed count then stays where it
+was, so the receive unit follows the session's count rather than its own. A frame that fails
+leaves both words as they were.
+
+Frames whose first beat arrives while ``init_done_i`` is low are dropped whole without a count,
+summary or ring write, including a frame still running when the sweep ends.
+
+Ports
+^^^^^
+
+.. list-table:: Receive unit ports
+   :header-rows: 1
+   :widths: 36 8 56
+
+   * - Port
+     - Dir
+     - Function
+   * - ``init_done_i``
+     - in
+     - The reset sweep has ended
+   * - ``global_cfg_i``, ``session_cfg_i``
+     - in
+     - The block's MAC and IP address, and each session's peer IP address and ports
+   * - ``session_receive_i``
+     - in
+     - State, rcv_nxt, window and committed count of each session (``session_receive_t``)
+   * - ``mac_rx_valid_i``, ``mac_rx_data_i``, ``mac_rx_keep_i``, ``mac_rx_last_i``,
+       ``mac_rx_error_i``
+     - in
+     - The MAC receive port, with no ready
+   * - ``summary_o``
+     - out
+     - One ``segment_summary_t`` per frame that passed, valid for one cycle
+   * - ``ring_write_o``, ``ring_session_o``, ``ring_address_o``, ``ring_data_o``
+     - out
+     - Receive ring write to the buffers unit, word address within the session's ring
+   * - ``count_step_o``
+     - out
+     - Counter steps: RX_FRAMES and RX_BYTES for a kept frame, DROPS + reason for a drop
+
+Timing
+^^^^^^
+
+Cycle 0 below is the cycle in which the last beat of a frame is on the port.
+
+.. list-table:: Receive unit timing
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Cycle
+   * - ``summary_o`` valid, counter steps
+     - 2
+   * - Last ring word of the frame written
+     - 3 at the latest
+   * - Saved words updated
+     - end of 3
+
+The next frame can start in cycle 1, and its beat 5 reads ``session_receive_i`` in cycle 7 at
+the earliest. The session unit must therefore show a summary's effect on rcv_nxt and
+the committed count within five cycles of the summary (it takes three). The committed count
+that the decoder sees must not cover the frame's last word before cycle 3, which a registered
+update always meets. The unit adds two cycles to the 12-cycle path from a received segment's
+last beat to its first ack or fill beat.
+
+Decisions beyond the specification
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+* LENGTH is decided at the last beat. The frame must reach beat 6, its data offset must be 5
+  or more, the IP total length must hold the IP and TCP headers, and the frame must reach the
+  IP total length. Since LENGTH is the first reason, a short frame of another EtherType counts
+  as LENGTH.
+* A fragment is a frame with MF set or a nonzero fragment offset. DF and the reserved flag bit
+  are ignored.
+* The MSS option is read only as the first option (bytes 54 to 57 with a data offset of 6 or
+  more), where the usual stacks place it. Elsewhere ``mss_valid`` is low and ``mss`` is 0.
+* A segment for a CLOSED session that passes every other check gives a summary with 0 kept bytes
+  and counts as NO_SESSION. With the MAC error flag it counts as NO_SESSION and gives no summary.
+
+Verification
+^^^^^^^^^^^^
+
+The unit testbench (``tmq_oe_rx_tb``, run by ``make unit``) builds frames with its own header
+and checksum code and keeps its own model of four sessions: their state, rcv_nxt, committed and
+consumed counts and the stream each peer sends. It applies each summary one cycle later as the
+session unit would, and it can refuse one to stand for a segment that the session drops. It
+checks every summary field, the cycle of every summary, every counter step, every ring write
+against the stream and the free space, and the ring below each committed count. Its phases are
+frames during reset and the sweep, 300 back-to-back minimum frames, frames with pauses, every
+drop reason with a frame that fails two checks, trimming at both edges of the window and every
+acceptability case, payload at odd offsets across frames, failing and refused frames after good
+ones, closed and shared sessions, the MSS option and other options, SYN, RST, FIN and missing
+ACK, a reset in mid-traffic, and 600 random frames with corruption, truncation, padding and
+trailing bytes. It passes with 4,188 checks in the simulator and with assertions on in Verilator.
+``make lint-oe`` covers the unit and its testbench, and the unit passes the elaboration check
+for latches, loops and undriven nets on its own. It has not been synthesized or timed.
