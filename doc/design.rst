@@ -3643,4 +3643,7 @@ ones, closed and shared sessions, the MSS option and other options, SYN, RST, FI
 ACK, a reset in mid-traffic, and 600 random frames with corruption, truncation, padding and
 trailing bytes. It passes with 4,188 checks in the simulator and with assertions on in Verilator.
 ``make lint-oe`` covers the unit and its testbench, and the unit passes the elaboration check
-for latches, loops and undriven nets on its own. It has not been synthesized or timed.
+for latches, loops and undriven nets on its own. Synthesized alone at the slow corner with the
+project's constraints, it has 8,926 cells, 1,520 of them registers, and a worst setup slack of
++780 ps against the 1,739 ps clock before layout. Its worst paths are the 32-bit subtractions of
+beat 5 from the session's rcv_nxt. It has not been placed and routed.
