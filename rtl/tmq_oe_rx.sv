@@ -38,7 +38,7 @@ module tmq_oe_rx
 );
 
   localparam int unsigned SESSIONS = CFG.sessions;
-  // Frame byte offsets reach 14 + 65,535; beat numbers stop at their largest value
+  // Frame byte offsets reach 14 + 65,535, and beat numbers stop at their largest value
   localparam int unsigned FRAME_W = 17;
   localparam int unsigned BEAT_W = FRAME_W - 3;
 
@@ -160,7 +160,7 @@ module tmq_oe_rx
     return '{sum: a ^ b ^ c, carry: {majority[14:0], majority[15]}};
   endfunction
 
-  // Add four words to a pair, modulo 65,535: a carry out of bit 15 wraps to bit 0
+  // Add four words to a pair modulo 65,535, where a carry out of bit 15 wraps to bit 0
   function automatic pair_t add_words(pair_t pair, logic [3:0][15:0] words);
     pair_t first;
     pair_t second;

@@ -230,7 +230,7 @@ module tmq_oe_rx_assemble
   assert property (@(posedge clk) disable iff (!rst_ni) 32'(session_q) < SESSIONS)
   else $error("tmq_oe_rx_assemble: session out of range");
 
-  // Kept bytes are contiguous: a beat that leaves its word open starts no other
+  // Kept bytes are contiguous, so a beat that leaves its word open starts no other
   assert property (@(posedge clk) disable iff (!rst_ni)
     merge_valid_q && upper_kept != '0 && !complete |-> lower_kept == '0)
   else $error("tmq_oe_rx_assemble: kept bytes not contiguous");
