@@ -875,6 +875,7 @@ module tmq_oe_tb;
   `include "tmq_oe_tests_review.svh"
   `include "tmq_oe_tests_random.svh"
   `include "tmq_oe_tests_targets.svh"
+  `include "tmq_oe_tests_tcp.svh"
 
   `undef OE_TEST
 
