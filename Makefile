@@ -138,7 +138,7 @@ UNIT_RTL_F = $(if $(filter tmq_book_%,$(UNIT)),$(BOOK_RTL_F),$(if $(filter tmq_r
 -include $(if $(UNIT),syn/$(UNIT).mk)
 
 .PHONY: all lint lint-engine lint-book lint-risk lint-oe unit test test-engine test-book test-risk test-oe elab \
-  elab-engine elab-book elab-risk synth synth-book synth-risk coverage coverage-engine coverage-book \
+  elab-engine elab-book elab-risk elab-oe synth synth-book synth-risk synth-oe coverage coverage-engine coverage-book \
   coverage-risk formal mutants pnr pnr-unit gl gl-engine gl-book gl-risk clean
 
 all: lint test elab
@@ -307,7 +307,7 @@ test:
 	  echo "$$passed passed, $$failed failed" | tee $(BUILD)/test/summary.txt; \
 	  [ "$$failed" -eq 0 ]
 
-elab: elab-engine elab-book elab-risk
+elab: elab-engine elab-book elab-risk elab-oe
 
 elab-book:
 	@mkdir -p $(BUILD)/elab-book
@@ -320,6 +320,12 @@ elab-risk:
 	@echo "elab: $(RISK_TOP) with the chip rules, no latches"
 	$(ELAB_RISK_RUN) 2>&1 | tee $(BUILD)/elab-risk/elab.log
 	$(PYTHON) tools/hooks/run_record.py $(BUILD)/elab-risk/run.json
+
+elab-oe:
+	@mkdir -p $(BUILD)/elab-oe
+	@echo "elab: $(OE_TOP) with the chip rules, no latches"
+	$(ELAB_OE_RUN) 2>&1 | tee $(BUILD)/elab-oe/elab.log
+	$(PYTHON) tools/hooks/run_record.py $(BUILD)/elab-oe/run.json
 
 elab-engine:
 	@mkdir -p $(BUILD)/elab
@@ -347,6 +353,13 @@ synth-risk:
 	$(RISK_SYNTH_RUN) 2>&1 | tee $(BUILD)/synth-risk/synth.log
 	$(PYTHON) tools/hooks/run_record.py $(BUILD)/synth-risk/run.json
 	@echo "synth: reports in $(BUILD)/synth-risk"
+
+synth-oe:
+	@mkdir -p $(BUILD)/synth-oe
+	@echo "synth: $(OE_TOP) at the slow corner, 575 MHz"
+	$(OE_SYNTH_RUN) 2>&1 | tee $(BUILD)/synth-oe/synth.log
+	$(PYTHON) tools/hooks/run_record.py $(BUILD)/synth-oe/run.json
+	@echo "synth: reports in $(BUILD)/synth-oe"
 
 # Lay out every unit, then judge all reports together, so one failing unit does not hide the rest
 pnr:
