@@ -37,6 +37,13 @@ BLOCKS = {
         "list": "rtl/tmq_risk.f",
         "simulator": "TMQ_RISK_SIM",
     },
+    "oe": {
+        "units": ["oe_orders", "oe_sendq", "oe_tx", "oe_buffers", "oe_rx", "oe_decode", "oe_session",
+                  "oe_config"],
+        "top": "tmq_oe_top",
+        "list": "rtl/tmq_oe.f",
+        "simulator": "TMQ_OE_SIM",
+    },
 }
 UNITS = [unit for block in BLOCKS.values() for unit in block["units"]]
 UNIT_TEST = "tmq_recip_tb"
