@@ -560,14 +560,15 @@ formal:
 	done; \
 	exit $$status
 
-# MUTANT_IDS picks rows of the table, for example MUTANT_IDS="31 32". The builder's and the
-# gate's rows run on their own testbenches, whose commands go in variables of their own.
+# MUTANT_IDS picks rows of the table, for example MUTANT_IDS="31 32". The builder's, the
+# gate's and the order-entry rows run on their own testbenches, whose commands go in variables
+# of their own. Each row's copy of the tree is placed under $(BUILD)/mutants.
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_IDS ?=
 
 mutants:
-	TMQ_BOOK_SIM="$(BOOK_SIM)" TMQ_RISK_SIM="$(RISK_SIM)" \
-	  $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) $(MUTANT_IDS)
+	TMQ_BOOK_SIM="$(BOOK_SIM)" TMQ_RISK_SIM="$(RISK_SIM)" TMQ_OE_SIM="$(OE_SIM)" \
+	  $(PYTHON) scripts/mutants.py --build $(BUILD) run --jobs $(MUTANT_JOBS) $(MUTANT_IDS)
 
 # Protocol models, run outside CI. A model passes only when its checker exits 0 within the limit
 # and its summary says that no error was found, so a run cut short by the limit fails.
