@@ -3277,9 +3277,9 @@ send and receive sequence variables, the peer's window, the duplicate count, the
 timeout and its retries, and the owed ACK, RST, SYN and probe. Each session is an instance of
 ``tmq_oe_session_tcp`` with a received-segment stage (``tmq_oe_session_receive``), a send-limit
 pipeline (``tmq_oe_session_limits``) and four timers (``tmq_oe_session_timer``). The top of the
-unit divides ``clk`` into the timer tick, registers the receive unit's summary, steers commands,
-summaries and segment reports to their session, and offers one heartbeat request at a time to
-the send queue, lowest session first.
+unit divides ``clk`` into the timer tick, steers commands, summaries and segment reports to
+their session, and offers one heartbeat request at a time to the send queue, lowest session
+first.
 
 Sequence variables
 ^^^^^^^^^^^^^^^^^^
@@ -3301,13 +3301,14 @@ being applied.
 Received segments
 ^^^^^^^^^^^^^^^^^
 
-A summary is registered at the top of the unit, compared with the session in the next cycle,
-and applied in the cycle after that, so ``session_receive_t`` changes three cycles after the
-summary. The compare stage holds every 32-bit add and compare (ACK against snd_una and snd_max,
-the window's sequence and ACK numbers against the ones that last set it, rcv_nxt plus the kept
-bytes, the reply RST's acknowledgment number, the ACK rounded down to its word, the committed
-count and the free ring). The apply stage only selects between those results and the table of
-the specification. A segment end, a command or a protocol error of the session in the apply
+A summary is compared with the session in its own cycle and applied in the next, so
+``session_receive_t`` and the committed count that the decoder reads change two cycles after
+the summary. The summary comes straight from the receive unit's flops, which leaves the compare
+a full cycle. The compare stage holds every 32-bit add and compare (ACK against snd_una and
+snd_max, the window's sequence and ACK numbers against the ones that last set it, rcv_nxt plus
+the kept bytes, the reply RST's acknowledgment number, the ACK rounded down to its word, the
+committed count and the free ring). The apply stage only selects between those results and the
+table of the specification. A segment end, a command or a protocol error of the session in the apply
 cycle holds the summary for one cycle. Summaries must come at least four cycles apart, which
 back-to-back minimum frames always are.
 
@@ -3608,7 +3609,7 @@ Cycle 0 below is the cycle in which the last beat of a frame is on the port.
 
 The next frame can start in cycle 1, and its beat 5 reads ``session_receive_i`` in cycle 7 at
 the earliest. The session unit must therefore show a summary's effect on rcv_nxt and
-the committed count within five cycles of the summary (it takes three). The committed count
+the committed count within five cycles of the summary (it takes two). The committed count
 that the decoder sees must not cover the frame's last word before cycle 3, which a registered
 update always meets. The unit adds two cycles to the 12-cycle path from a received segment's
 last beat to its first ack or fill beat.

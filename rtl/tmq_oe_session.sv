@@ -55,9 +55,6 @@ module tmq_oe_session
   logic             [   TICK_W-1:0] divider_q;
   logic                             tick_q;
 
-  // Received segment
-  segment_summary_t                 summary_q;
-
   // Per-session signals
   logic             [ SESSIONS-1:0] command_valid;
   logic             [ SESSIONS-1:0] summary_valid;
@@ -86,20 +83,11 @@ module tmq_oe_session
     end
   end
 
-  // Register the summary before the sessions compare it
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      summary_q <= '0;
-    end else begin
-      summary_q <= summary_i;
-    end
-  end
-
   // Steer each input to its session
   always_comb begin
     for (int unsigned s = 0; s < SESSIONS; s++) begin
       command_valid[s] = command_valid_i && command_session_i == SESSION_W'(s);
-      summary_valid[s] = summary_q.valid && summary_q.session == SESSION_W'(s);
+      summary_valid[s] = summary_i.valid && summary_i.session == SESSION_W'(s);
       start_valid[s]   = segment_start_i.valid && segment_start_i.session == SESSION_W'(s);
       end_valid[s]     = segment_end_i.valid && segment_end_i.session == SESSION_W'(s);
     end
@@ -117,7 +105,7 @@ module tmq_oe_session
         .command_valid_i    (command_valid[s]),
         .command_i          (command_i),
         .summary_valid_i    (summary_valid[s]),
-        .summary_i          (summary_q),
+        .summary_i          (summary_i),
         .start_valid_i      (start_valid[s]),
         .start_i            (segment_start_i),
         .end_valid_i        (end_valid[s]),
@@ -184,7 +172,7 @@ module tmq_oe_session
   else $error("tmq_oe_session: command for a session past the configured count");
 
   assert property (@(posedge clk) disable iff (!rst_ni)
-    summary_q.valid |-> 32'(summary_q.session) < SESSIONS)
+    summary_i.valid |-> 32'(summary_i.session) < SESSIONS)
   else $error("tmq_oe_session: summary for a session past the configured count");
 
   assert property (@(posedge clk) disable iff (!rst_ni)
