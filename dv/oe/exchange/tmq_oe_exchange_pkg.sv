@@ -932,7 +932,7 @@ package tmq_oe_exchange_pkg;
             seq_lt(block_fin_sent[s] ? block_fin_seq[s] + 1 : block_data_end[s], parsed.seq)) begin
           violation(s, $sformatf("empty segment at %08h outside the data sent", parsed.seq));
         end
-        if (parsed.seq == block_data_end[s] - 1 && block_data_end[s] != block_iss[s] + 1) tx_probes[s]++;
+        if (parsed.seq == block_data_end[s] - 1 && (flags & FLAG_RST) == 0) tx_probes[s]++;
       end
 
       // FIN right after the last data byte, and always at the same place

@@ -754,9 +754,24 @@ module tmq_oe_tb;
     if (model.reports_due() != 0 || model.reports_unexpected() != 0) return 1'b0;
     for (int s = 0; s < int'(SIZES.sessions); s++) begin
       if (model.messages_due(s) != 0) return 1'b0;
-      if (answers_consumed[s] < exchange.answered[s].size()) return 1'b0;
+      if (model.connected[s] && !exchange_settled(s)) return 1'b0;
     end
     return !ack_valid && !fill_valid && !tx_valid;
+  endfunction
+
+  // The exchange holds every committed message and has answered and been acknowledged
+  function automatic bit exchange_settled(int session);
+    if (answers_consumed[session] < exchange.answered[session].size()) return 1'b0;
+    if (!(exchange.state[session] inside {tmq_oe_exchange_pkg::PEER_ESTABLISHED,
+                                          tmq_oe_exchange_pkg::PEER_CLOSE_WAIT,
+                                          tmq_oe_exchange_pkg::PEER_FIN_WAIT_1,
+                                          tmq_oe_exchange_pkg::PEER_FIN_WAIT_2,
+                                          tmq_oe_exchange_pkg::PEER_CLOSING,
+                                          tmq_oe_exchange_pkg::PEER_LAST_ACK})) begin
+      return 1'b1;
+    end
+    return exchange.committed[session].size() >= model.committed[session].size() &&
+        exchange.quiet(session);
   endfunction
 
   task automatic settle(input int unsigned quiet_cycles = 32, input int unsigned limit = 100000);
@@ -780,6 +795,16 @@ module tmq_oe_tb;
       for (int s = 0; s < int'(SIZES.sessions); s++) begin
         if (model.messages_due(s) != 0) begin
           fail($sformatf("session %0d: %0d messages never committed", s, model.messages_due(s)));
+        end
+        if (model.connected[s] && !exchange_settled(s)) begin
+          fail($sformatf(
+               "session %0d: the exchange holds %0d of %0d committed messages, %0d answers unread by the block, quiet %0d",
+               s,
+               exchange.committed[s].size(),
+               model.committed[s].size(),
+               exchange.answered[s].size() - answers_consumed[s],
+               exchange.quiet(s)
+               ));
         end
       end
     end

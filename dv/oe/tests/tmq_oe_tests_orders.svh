@@ -135,7 +135,10 @@
     u_source.drain();
     step(2);
     expect_reason(REASON_IN_FLIGHT, "NEW on a live side in flight");
+
+    // Wait for the delayed REPLACED, which settle alone does not see coming
     settle();
+    wait_slot(0);
     exchange.answer_delay = 0;
     note("live ahead of disabled");
     set_instrument(0, 1'b0, 0, 32'd1000);

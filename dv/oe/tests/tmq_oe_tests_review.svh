@@ -129,8 +129,9 @@
 
   // O7: messages that wait behind a stalled MAC leave in one full segment with no gap
   task automatic test_review_o7();
-    int most = 0;
-    int gap = 0;
+    frame_t data_frames[$];
+    int     news[$];
+    int     gap = 0;
     bring_up(1, 64);
     keep_frames = 1'b1;
     u_tx.set_random(0);
@@ -139,18 +140,33 @@
     step(200);
     u_tx.set_random(1000);
     settle();
+
+    // Keep the new-data frames, since pure ACKs follow the exchange's frames as they arrive
     foreach (frames_seen[k]) begin
       segment_t segment;
       segment = parse_segment(frames_seen[k].bytes);
-      if (segment.payload_length / 24 > most) most = segment.payload_length / 24;
-      if (k > 0 && frames_seen[k].first_cycle - frames_seen[k-1].end_cycle - 1 > longint'(gap) &&
-          frames_seen[k].first_cycle - frames_seen[k-1].end_cycle < 10) begin
-        gap = int'(frames_seen[k].first_cycle - frames_seen[k-1].end_cycle - 1);
-      end
+      if (segment.payload_length == 0) continue;
+      data_frames.push_back(frames_seen[k]);
+      news.push_back(segment.payload_length / 24);
+      note($sformatf("data frame in cycles %0d to %0d with %0d NEWs", frames_seen[k].first_cycle,
+                     frames_seen[k].end_cycle, news[$]));
     end
-    note($sformatf("largest segment %0d NEWs, widest gap between close frames %0d cycles", most, gap));
-    if (most < 29) fail("the NEWs that waited did not leave in one segment");
-    if (gap > 1) fail("more than one idle cycle between frames");
+
+    // The first frame took what was queued when it started, the second must take the rest
+    if (data_frames.size() < 2) begin
+      fail($sformatf("%0d new-data frames, expected 2", data_frames.size()));
+    end else begin
+      if (news[1] != 30 - news[0]) begin
+        fail($sformatf("the %0d NEWs that waited behind the first frame left %0d in the next segment",
+                       30 - news[0], news[1]));
+      end
+      for (int k = 1; k < data_frames.size(); k++) begin
+        if (data_frames[k].first_cycle - data_frames[k-1].end_cycle - 1 > longint'(gap))
+          gap = int'(data_frames[k].first_cycle - data_frames[k-1].end_cycle - 1);
+      end
+      note($sformatf("widest gap between new-data frames %0d cycles", gap));
+      if (gap > 1) fail("more than one idle cycle between new-data frames");
+    end
     keep_frames = 1'b0;
   endtask
   `OE_TEST("oe_review_o7", test_review_o7)

@@ -62,6 +62,13 @@
     first = u_source.handshake_cycles[0];
     last = u_source.handshake_cycles[$];
     note($sformatf("64 requests over 4 sessions taken in %0d cycles, target 64", last - first + 1));
+    for (int k = 1; k < u_source.handshake_cycles.size(); k++) begin
+      if (u_source.handshake_cycles[k] != u_source.handshake_cycles[k-1] + 1) begin
+        note($sformatf("request %0d taken in cycle %0d, %0d cycles after request %0d", k,
+                       u_source.handshake_cycles[k],
+                       u_source.handshake_cycles[k] - u_source.handshake_cycles[k-1], k - 1));
+      end
+    end
     if (last - first + 1 > 64) fail("requests not taken one a cycle");
     u_source.keep_history = 1'b0;
   endtask

@@ -22,6 +22,9 @@
   localparam int unsigned TCP_RTO = 200;
   localparam int unsigned TCP_RETRIES = 3;
 
+  // MSS registers of 1460 on both ends give segments of 1460 rounded down to a word
+  localparam int unsigned TCP_SESSION_MSS = 1456;
+
   // Timers tick every cycle with short timeouts, after the standard set-up
   task automatic tcp_timers(input int unsigned rto = TCP_RTO, input int unsigned retries = TCP_RETRIES);
     write_ok(ADDR_TICK_DIVIDER, 32'd1);
@@ -66,6 +69,25 @@
     int last_error;
     tcp_state(session, state, last_error);
     if (last_error != expected) fail($sformatf("%s: last error %0d, expected %0d", what, last_error, expected));
+  endtask
+
+  // Wait for the end of a session's sweep, then tell the model of a loss it did not see
+  task automatic tcp_session_end(input int session, input string what);
+    logic [31:0] value;
+    int unsigned waited = 0;
+    do begin
+      read_reg(ADDR_IRQ_STATUS, value);
+      waited++;
+    end while (!value[session] && waited < 2000);
+    if (!value[session]) fail($sformatf("%s: session %0d event never set by the sweep", what, session));
+    wait_sweep(session);
+    write_ok(ADDR_IRQ_STATUS, 32'(1) << session);
+
+    // Bytes that the exchange never received are gone with the connection
+    if (model.connected[session]) model.session_end(session, cycle, 1'b0);
+    while (model.committed[session].size() > exchange.committed[session].size()) begin
+      void'(model.committed[session].pop_back());
+    end
   endtask
 
   task automatic tcp_counter(input int index, output int unsigned value);
@@ -123,6 +145,7 @@
     write_expect(session_address(0, SESSION_COMMAND), COMMAND_CONNECT, RESP_OKAY, "CONNECT");
     tcp_wait_state(0, TCP_CLOSED, 2000, "refused SYN");
     tcp_expect_error(0, LAST_ERROR_RESET, "refused SYN");
+    tcp_session_end(0, "refused SYN");
     if (exchange.syns_refused[0] != 1) fail("the exchange refused no SYN");
     exchange.refuse_syn[0] = 1'b0;
     connect(0);
@@ -137,6 +160,7 @@
     write_expect(session_address(0, SESSION_COMMAND), COMMAND_CONNECT, RESP_OKAY, "CONNECT");
     tcp_wait_state(0, TCP_CLOSED, 20 * TCP_RTO * (TCP_RETRIES + 2), "SYN retries");
     tcp_expect_error(0, LAST_ERROR_SYN_RETRIES, "SYN retries");
+    tcp_session_end(0, "SYN retries");
     if (exchange.tx_syn[0] != TCP_RETRIES + 1) fail($sformatf("%0d SYNs, expected %0d", exchange.tx_syn[0], TCP_RETRIES + 1));
     exchange.ignore_syns[0] = 0;
   endtask
@@ -214,13 +238,24 @@
     push_request(KIND_NEW, 0, 0);
     tcp_wait_state(0, TCP_CLOSED, 40 * TCP_RTO * (TCP_RETRIES + 2), "retry limit");
     tcp_expect_error(0, LAST_ERROR_RETRIES, "retry limit");
+    tcp_session_end(0, "retry limit");
     for (int i = 0; i < exchange.sent_log[0].size(); i++) begin
       if (exchange.sent_log[0][i].length != 0) times.push_back(exchange.sent_log[0][i].cycle);
     end
     if (times.size() != TCP_RETRIES + 1) fail($sformatf("%0d copies of the segment, expected %0d", times.size(), TCP_RETRIES + 1));
+
+    // The first copy's timer starts at its commit and the resend is read from the ring first
+    if (times.size() > 1 && (times[1] - times[0] < longint'(TCP_RTO) ||
+                             times[1] - times[0] > longint'(TCP_RTO) + 40)) begin
+      fail($sformatf("resend 1 after %0d cycles, expected %0d to %0d", times[1] - times[0], TCP_RTO,
+                     TCP_RTO + 40));
+    end
+
+    // Later resends follow the doubled timeout exactly, up to RTO_MAX
     for (int i = 2; i < times.size(); i++) begin
-      longint expected = times[i-1] - times[i-2];
-      expected = 2 * expected > 4 * TCP_RTO ? 4 * TCP_RTO : 2 * expected;
+      longint expected = longint'(TCP_RTO) << (i - 1);
+      if (expected > 4 * TCP_RTO) expected = 4 * TCP_RTO;
+      note($sformatf("resend %0d after %0d cycles", i, times[i] - times[i-1]));
       if (times[i] - times[i-1] < expected - 2 || times[i] - times[i-1] > expected + 4) begin
         fail($sformatf("resend %0d after %0d cycles, expected %0d", i, times[i] - times[i-1], expected));
       end
@@ -314,13 +349,16 @@
     u_fill_sink.hold();
     for (int n = 0; n < 16; n++) push_request(KIND_NEW, n, n % 2, 1000, 1000);
     step(4000);
-    for (int n = 0; n < 16; n++) void'(exchange.execute_order(0, {11'(2 * n + n % 2), 21'd0}, 1));
+    // Hold enough executions behind the full report FIFO to close the window below one MSS
+    for (int round = 0; round < 8; round++) begin
+      for (int n = 0; n < 16; n++) void'(exchange.execute_order(0, {11'(2 * n + n % 2), 21'd0}, 1));
+    end
     step(4000);
-    if (exchange.snd_wnd[0] >= 1460) fail($sformatf("the block's window stayed at %0d", exchange.snd_wnd[0]));
+    if (exchange.snd_wnd[0] >= TCP_SESSION_MSS) fail($sformatf("the block's window stayed at %0d", exchange.snd_wnd[0]));
     u_ack_sink.set_ready();
     u_fill_sink.set_ready();
     settle();
-    if (exchange.snd_wnd[0] < 1460) fail($sformatf("the block's window is %0d after the ports opened", exchange.snd_wnd[0]));
+    if (exchange.snd_wnd[0] < TCP_SESSION_MSS) fail($sformatf("the block's window is %0d after the ports opened", exchange.snd_wnd[0]));
   endtask
   `OE_TEST("oe_tcp_window_update", test_tcp_window_update)
 
@@ -367,6 +405,7 @@
     exchange.rst_now[0] = tmq_oe_exchange_pkg::RST_AT_RCV_NXT;
     tcp_wait_state(0, TCP_CLOSED, 200, "RST at rcv_nxt");
     tcp_expect_error(0, LAST_ERROR_RESET, "RST at rcv_nxt");
+    tcp_session_end(0, "RST at rcv_nxt");
     connect(0);
   endtask
   `OE_TEST("oe_tcp_rst_in", test_tcp_rst_in)
@@ -380,6 +419,7 @@
       fail("the exchange did not take the block's RST");
     end
     tcp_expect_counter(COUNTER_RST_SENT, 1, "ABORT");
+    tcp_session_end(0, "ABORT");
     connect(0);
   endtask
   `OE_TEST("oe_tcp_rst_out", test_tcp_rst_out)
@@ -506,7 +546,8 @@
     void'(exchange.send_raw(0, bytes));
     tcp_wait_state(0, TCP_CLOSED, 1000, "protocol error");
     tcp_expect_error(0, LAST_ERROR_PROTOCOL, "protocol error");
+    tcp_session_end(0, "protocol error");
     tcp_expect_counter(COUNTER_PROTOCOL_ERRORS, 1, "protocol error");
-    if (exchange.resets_in[0] != 1) fail("no RST at the exchange count_now the protocol error");
+    if (exchange.resets_in[0] != 1) fail("no RST at the exchange after the protocol error");
   endtask
   `OE_TEST("oe_tcp_protocol_error", test_tcp_protocol_error)
