@@ -77,12 +77,19 @@ OE_SESSION_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_oe_session_timer.sv rtl/tmq_oe_s
 OE_RX := tmq_oe_rx
 OE_RX_TB_TOP := tmq_oe_rx_tb
 OE_RX_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_oe_rx_assemble.sv rtl/tmq_oe_rx.sv dv/unit/tmq_oe_rx_tb.sv
+OE_ORDERS := tmq_oe_orders
+OE_ORDERS_TB_TOP := tmq_oe_orders_tb
+OE_ORDERS_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_ram_pkg.sv rtl/tmq_ram_1r1w.sv -f $(MACROS_F) \
+  rtl/tmq_oe_orders_reports.sv rtl/tmq_oe_orders_pipe.sv rtl/tmq_oe_orders.sv dv/unit/tmq_oe_orders_tb.sv
+# Verilator's gate optimization takes many minutes over the orders bench's model functions,
+# which it inlines at every call, and lint does not need it
+OE_ORDERS_LINT_FLAGS := -fno-gate
 
 # Unit testbenches, each top with its sources; the chain benches run the builder into the engine
 # and the engine through the gate, and the FIFO bench runs the gate's output FIFO at RAM sizes
 UNIT_TOPS := $(RECIP_TB_TOP) $(TOKENS_TB_TOP) $(REPLAY_TB_TOP) $(LEVELS_TB_TOP) $(CHAIN_TB_TOP) \
   $(RISK_CHAIN_TB_TOP) $(RISK_FIFO_TB_TOP) $(OE_CONFIG_TB_TOP) $(OE_DECODE_TB_TOP) $(OE_EXCHANGE_TB_TOP) \
-  $(OE_SENDQ_TB_TOP) $(OE_TX_TB_TOP) $(OE_SESSION_TB_TOP) $(OE_RX_TB_TOP)
+  $(OE_SENDQ_TB_TOP) $(OE_TX_TB_TOP) $(OE_SESSION_TB_TOP) $(OE_RX_TB_TOP) $(OE_ORDERS_TB_TOP)
 $(RECIP_TB_TOP)_SOURCES := $(RECIP_SOURCES)
 $(TOKENS_TB_TOP)_SOURCES := $(TOKENS_SOURCES)
 $(REPLAY_TB_TOP)_SOURCES := $(REPLAY_SOURCES)
@@ -97,6 +104,7 @@ $(OE_SENDQ_TB_TOP)_SOURCES := $(OE_SENDQ_SOURCES)
 $(OE_TX_TB_TOP)_SOURCES := $(OE_TX_SOURCES)
 $(OE_SESSION_TB_TOP)_SOURCES := $(OE_SESSION_SOURCES)
 $(OE_RX_TB_TOP)_SOURCES := $(OE_RX_SOURCES)
+$(OE_ORDERS_TB_TOP)_SOURCES := $(OE_ORDERS_SOURCES)
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -236,7 +244,13 @@ lint-oe:
 	@echo "lint: $(OE_RX_TB_TOP)"
 	$(VERILATOR_LINT) --top-module $(OE_RX_TB_TOP) $(OE_RX_SOURCES)
 	$(SLANG_LINT) --top $(OE_RX_TB_TOP) $(OE_RX_SOURCES)
-	@echo "lint: 14 order-entry builds clean"
+	@echo "lint: $(OE_ORDERS)"
+	$(VERILATOR_LINT) --top-module $(OE_ORDERS) -f $(OE_RTL_F) -f $(MACROS_F)
+	$(SLANG_LINT) --top $(OE_ORDERS) -f $(OE_RTL_F) -f $(MACROS_F)
+	@echo "lint: $(OE_ORDERS_TB_TOP)"
+	$(VERILATOR_LINT) $(OE_ORDERS_LINT_FLAGS) --top-module $(OE_ORDERS_TB_TOP) $(OE_ORDERS_SOURCES)
+	$(SLANG_LINT) --top $(OE_ORDERS_TB_TOP) $(OE_ORDERS_SOURCES)
+	@echo "lint: 16 order-entry builds clean"
 
 # Run one unit testbench and add its closing line to the running sums. A bench that exits with
 # an error or prints no closing line counts one failure more.

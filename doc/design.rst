@@ -2788,6 +2788,10 @@ for a batch with a byte limit, and takes the payload words of the batch one a cy
    * - ``tx_frame_verdict_o``
      - out
      - Verdict of the open frame's last message, including a verdict broadcast in this cycle
+   * - ``tx_frame_unknown_o``
+     - out
+     - The open frame is speculative and its message's verdict was still unknown after the
+       verdict broadcast of the query cycle
    * - ``tx_word_valid_o``, ``tx_word_ready_i``, ``tx_word_o``, ``tx_word_last_o``
      - out, in, out, out
      - Payload words of the open frame in order, little-endian as in the message table
@@ -3026,9 +3030,10 @@ the choice.
    * - ``tx_status_i``, ``tx_query_o``, ``tx_answer_i``, ``tx_sum_i``
      - in, out, in, in
      - Send queue status per session, batch query, answer and payload sum
-   * - ``tx_frame_verdict_i``
+   * - ``tx_frame_verdict_i``, ``tx_frame_unknown_i``
      - in
-     - Verdict of the open send queue frame's message, with a broadcast of the same cycle
+     - Verdict of the open send queue frame's message, with a broadcast of the same cycle, and
+       whether it was still unknown in the query cycle
    * - ``tx_word_valid_i``, ``tx_word_ready_o``, ``tx_word_i``, ``tx_word_last_i``
      - in, out, in, in
      - Payload words of the open batch
@@ -3247,9 +3252,12 @@ The unit steps these counters in the cycle the last beat is taken.
      - The heartbeats and the software messages of a committed new-data frame, found by the
        length and type in the first word of each message
 
-A frame counts as speculative when its message was queried for speculation and its verdict is
-still unknown in the cycle after the query, the cycle after the first beat is offered. The
-send queue counts neither heartbeats nor software messages, so the unit does.
+A frame counts as speculative when its message was queried for speculation and its verdict was
+still unknown in the query cycle, which is the cycle in which the first beat is first offered.
+The send queue tells this with ``tx_frame_unknown_i``. The frame verdict cannot serve, because
+in the cycle after the query it already includes the broadcast of a verdict that the block's port
+took in the query cycle. The send queue counts neither heartbeats nor software messages, so the
+unit does.
 
 Verification
 ^^^^^^^^^^^^

@@ -62,6 +62,12 @@ lint_off -rule DECLFILENAME -file "*dv/oe/exchange/tmq_oe_exchange_selftest.sv" 
 // sees the error as the session's last error and the PROTOCOL_ERRORS counter
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tmq_oe_top.sv" -match "*'decode_error'*"
 
+// The orders unit testbench keeps its reference model in int arithmetic and compares it with
+// the narrower record fields, and its helpers take whole ints for slots, sessions and counts
+lint_off -rule WIDTHEXPAND -file "*dv/unit/tmq_oe_orders_tb.sv"
+lint_off -rule WIDTHTRUNC -file "*dv/unit/tmq_oe_orders_tb.sv"
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/tmq_oe_orders_tb.sv"
+
 // Coverage exclusions
 
 // A stage command's derivation runs at least four divisions, far longer than the 24-cycle

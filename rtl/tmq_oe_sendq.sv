@@ -49,6 +49,7 @@ module tmq_oe_sendq
     output sendq_answer_t                 tx_answer_o,
     output sendq_sum_t                    tx_sum_o,
     output verdict_state_e                tx_frame_verdict_o,
+    output logic                          tx_frame_unknown_o,
     output logic                          tx_word_valid_o,
     input  logic                          tx_word_ready_i,
     output logic           [  WORD_W-1:0] tx_word_o,
@@ -168,6 +169,7 @@ module tmq_oe_sendq
   logic [SESSION_W-1:0] frame_session_q;
   logic [FREE_W-1:0] frame_entries_q;
   logic frame_spec_q;
+  logic frame_unknown_q;
   index_t frame_last_q;
   logic frame_opened_q;
   logic lock;
@@ -697,6 +699,7 @@ module tmq_oe_sendq
       frame_session_q <= '0;
       frame_entries_q <= '0;
       frame_spec_q <= 1'b0;
+      frame_unknown_q <= 1'b0;
       frame_last_q <= '0;
     end else begin
       frame_opened_q <= lock;
@@ -706,6 +709,10 @@ module tmq_oe_sendq
         frame_entries_q <= lock_entries;
         frame_spec_q <= tx_query_i.speculative;
         frame_last_q <= lock_last;
+
+        // A speculative message stays unknown past the query unless its verdict arrives with it
+        frame_unknown_q <= tx_query_i.speculative &&
+            !(verdict_i.valid && vseq_q[tx_query_i.session][lock_last] == verdict_i.vseq);
       end else if (end_frame) begin
         frame_active_q <= 1'b0;
       end
@@ -720,6 +727,8 @@ module tmq_oe_sendq
       tx_frame_verdict_o = verdict_i.pass ? VERDICT_PASS : VERDICT_REJECT;
     end
   end
+
+  assign tx_frame_unknown_o = frame_unknown_q;
 
   // Removal events: the first owed entry, lowest session first
   assign removal_free = !removal_valid_q || removal_ready_i;

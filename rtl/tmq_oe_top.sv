@@ -153,6 +153,7 @@ module tmq_oe_top
   sendq_answer_t                                  tx_answer;
   sendq_sum_t                                     tx_sum;
   verdict_state_e                                 tx_frame_verdict;
+  logic                                           tx_frame_unknown;
   logic                                           tx_word_valid;
   logic                                           tx_word_ready;
   logic             [      WORD_W-1:0]            tx_word;
@@ -264,6 +265,7 @@ module tmq_oe_top
       .tx_answer_o        (tx_answer),
       .tx_sum_o           (tx_sum),
       .tx_frame_verdict_o (tx_frame_verdict),
+      .tx_frame_unknown_o (tx_frame_unknown),
       .tx_word_valid_o    (tx_word_valid),
       .tx_word_ready_i    (tx_word_ready),
       .tx_word_o          (tx_word),
@@ -287,6 +289,7 @@ module tmq_oe_top
       .tx_answer_i         (tx_answer),
       .tx_sum_i            (tx_sum),
       .tx_frame_verdict_i  (tx_frame_verdict),
+      .tx_frame_unknown_i  (tx_frame_unknown),
       .tx_word_valid_i     (tx_word_valid),
       .tx_word_ready_o     (tx_word_ready),
       .tx_word_i           (tx_word),

@@ -34,6 +34,7 @@ module tmq_oe_tx
     // verilator lint_on UNUSEDSIGNAL
     input  sendq_sum_t                    tx_sum_i,
     input  verdict_state_e                tx_frame_verdict_i,
+    input  logic                          tx_frame_unknown_i,
     input  logic                          tx_word_valid_i,
     output logic                          tx_word_ready_o,
     input  logic           [  WORD_W-1:0] tx_word_i,
@@ -281,7 +282,7 @@ module tmq_oe_tx
       end
       if (phase_q[1]) begin
         batch_q <= data_q && length != '0;
-        spec_count_q <= spec_q && length != '0 && tx_frame_verdict_i == VERDICT_WAIT;
+        spec_count_q <= spec_q && length != '0 && tx_frame_unknown_i;
         start_q <= '{
             valid: 1'b1,
             session: session_q,

@@ -78,6 +78,7 @@ module tmq_oe_sendq_tb;
   sendq_answer_t tx_answer;
   sendq_sum_t tx_sum;
   verdict_state_e tx_frame_verdict;
+  logic tx_frame_unknown;
   logic tx_word_valid;
   logic tx_word_ready;
   logic [WORD_W-1:0] tx_word;
@@ -117,6 +118,7 @@ module tmq_oe_sendq_tb;
       .tx_answer_o        (tx_answer),
       .tx_sum_o           (tx_sum),
       .tx_frame_verdict_o (tx_frame_verdict),
+      .tx_frame_unknown_o (tx_frame_unknown),
       .tx_word_valid_o    (tx_word_valid),
       .tx_word_ready_i    (tx_word_ready),
       .tx_word_o          (tx_word),
@@ -172,6 +174,7 @@ module tmq_oe_sendq_tb;
   tx_state_e tx_state;
   int unsigned tx_session;
   bit tx_spec;
+  bit tx_unknown;
   int unsigned tx_wait;
   int unsigned tx_messages;
   int unsigned tx_bytes;
@@ -193,6 +196,7 @@ module tmq_oe_sendq_tb;
   int unsigned count_spec_commits;
   int unsigned count_late;
   int unsigned count_spec_rejects;
+  int unsigned count_known_at_query;
   int unsigned count_removals;
   int unsigned count_flushes;
   int unsigned count_software;
@@ -802,6 +806,9 @@ module tmq_oe_sendq_tb;
 
     case (tx_state)
       TX_ASKED: begin
+        tx_unknown = tx_spec && queue[tx_session].size() != 0 &&
+            queue[tx_session][0].verdict == VERDICT_WAIT &&
+            !(verdict.valid && verdict.vseq == queue[tx_session][0].vseq);
         tx_state = TX_ANSWER;
       end
       TX_ANSWER: begin
@@ -818,6 +825,11 @@ module tmq_oe_sendq_tb;
               tx_bytes != queue[tx_session][0].bytes.size())) begin
             fail($sformatf("speculative answer of %0d bytes", tx_bytes));
             messages = -1;
+          end
+          if (tx_bytes != 0 && !tx_unknown) count_known_at_query++;
+          if (tx_bytes != 0 && tx_frame_unknown != tx_unknown) begin
+            fail($sformatf("speculative frame's verdict %s after the query, expected %s",
+                           tx_frame_unknown ? "unknown" : "known", tx_unknown ? "unknown" : "known"));
           end
         end else begin
           messages = front_messages(session_t'(tx_session), tx_bytes);
@@ -1010,6 +1022,7 @@ module tmq_oe_sendq_tb;
     count_spec_commits = 0;
     count_late = 0;
     count_spec_rejects = 0;
+    count_known_at_query = 0;
     count_removals = 0;
     count_flushes = 0;
     count_software = 0;
@@ -1023,9 +1036,9 @@ module tmq_oe_sendq_tb;
     end
     drain();
     $display(
-        "sendq: %s: %0d pushes, %0d commits (%0d speculative), %0d aborts (%0d late, %0d rejected)",
+        "sendq: %s: %0d pushes, %0d commits (%0d speculative), %0d aborts (%0d late, %0d rejected), %0d verdicts with the speculative query",
         name, count_pushes, count_commits, count_spec_commits, count_aborts, count_late,
-        count_spec_rejects);
+        count_spec_rejects, count_known_at_query);
     $display("sendq: %s: %0d removal events, %0d flushes, %0d software, %0d heartbeats, %0d words",
              name, count_removals, count_flushes, count_software, count_heartbeats, count_words);
     $display("sendq: %s: %0d maximal answers, %0d cycles with a queue full, %0d errors", name,
@@ -1094,7 +1107,8 @@ module tmq_oe_sendq_tb;
     software_on = 1;
     heartbeats_on = 1;
     run_phase("speculation", 6000);
-    end_phase("speculation", count_spec_commits > 5 && count_late > 5 && count_spec_rejects > 5);
+    end_phase("speculation", count_spec_commits > 5 && count_late > 5 && count_spec_rejects > 5 &&
+              count_known_at_query > 0);
 
     // Full queues: the transmit seldom takes anything
     push_percent = 90;

@@ -65,6 +65,7 @@ module tmq_oe_tx_tb;
   sendq_answer_t tx_answer;
   sendq_sum_t tx_sum;
   verdict_state_e tx_frame_verdict;
+  logic tx_frame_unknown;
   logic tx_word_valid;
   logic tx_word_ready;
   logic [WORD_W-1:0] tx_word;
@@ -103,6 +104,7 @@ module tmq_oe_tx_tb;
       .tx_answer_i         (tx_answer),
       .tx_sum_i            (tx_sum),
       .tx_frame_verdict_i  (tx_frame_verdict),
+      .tx_frame_unknown_i  (tx_frame_unknown),
       .tx_word_valid_i     (tx_word_valid),
       .tx_word_ready_o     (tx_word_ready),
       .tx_word_i           (tx_word),
@@ -160,6 +162,7 @@ module tmq_oe_tx_tb;
   session_t frame_session;
   int unsigned frame_count;
   bit frame_spec;
+  bit frame_unknown;
   int unsigned frame_id;
   bit answer_valid;
   logic [SENDQ_ENTRIES_W-1:0] answer_entries;
@@ -475,6 +478,7 @@ module tmq_oe_tx_tb;
         end
       end
     end
+    tx_frame_unknown = frame_open ? frame_unknown : tx_frame_verdict == VERDICT_WAIT;
     ring_read_data = ring_read_q;
   endtask
 
@@ -810,6 +814,7 @@ module tmq_oe_tx_tb;
     frame_count = count;
     frame_spec = tx_query.speculative;
     frame_id = queue[s][0].id;
+    frame_unknown = tx_query.speculative && !(broadcast_valid && broadcast_id == frame_id);
     for (int i = 0; i < count; i++) begin
       for (int b = 0; b < queue[s][i].bytes.size(); b++) batch.push_back(queue[s][i].bytes[b]);
       if (queue[s][i].kind == KIND_HEARTBEAT) query_heartbeats++;
@@ -976,9 +981,9 @@ module tmq_oe_tx_tb;
     // Counter steps of this cycle
     for (int c = 0; c < COUNTERS; c++) seen_count[c] += longint'(count_step[c]);
 
-    // Speculative for the counters: verdict still unknown in the cycle after the query
+    // Speculative for the counters: verdict still unknown after the query cycle's broadcast
     if (answer_valid && frame_open) begin
-      spec_counted = frame_spec && tx_frame_verdict == VERDICT_WAIT;
+      spec_counted = frame_spec && frame_unknown;
     end
 
     // Ring ports
