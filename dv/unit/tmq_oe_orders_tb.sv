@@ -28,7 +28,7 @@ module tmq_oe_orders_tb;
 
   int passed[BENCHES];
   int failed[BENCHES];
-  bit done[BENCHES];
+  bit done  [BENCHES];
 
   for (genvar b = 0; b < BENCHES; b++) begin : g_bench
     localparam cfg_t CFG = CONFIGS[b];
@@ -86,92 +86,92 @@ module tmq_oe_orders_tb;
     } verdict_plan_t;
 
     // Ports
-    logic                             rst_n;
-    logic                             req_valid;
-    logic                             req_ready;
-    req_t                             req;
-    logic                             verdict_valid;
-    logic                             verdict_ready;
-    verdict_t                         verdict;
-    logic                             ack_valid;
-    logic                             ack_ready;
-    ack_t                             ack;
-    logic                             fill_valid;
-    logic                             fill_ready;
-    fill_t                            fill;
-    logic                             verdict_enable;
-    logic                             verdict_wait;
-    logic                             init_done;
-    logic                             push_valid;
-    logic           [SESSION_W-1:0]   push_session;
-    msg_t                             push_msg;
-    logic           [ SESSIONS-1:0][FREE_W-1:0] queue_free;
-    verdict_event_t                   verdict_event;
-    logic                             removal_valid;
-    logic                             removal_ready;
-    removal_t                         removal;
-    logic                             answer_valid;
-    logic                             answer_ready;
-    answer_t                          answer;
-    logic           [ SESSIONS-1:0]   orders_open;
-    logic           [ SESSIONS-1:0]   sweep_request;
-    logic           [ SESSIONS-1:0]   sweep_busy;
-    logic                             instrument_valid;
-    logic                             instrument_ready;
-    instrument_write_t                instrument_write;
-    logic                             instrument_done;
-    logic                             instrument_refused;
-    unmatched_t                       unmatched;
-    orders_counts_t                   counts;
+    logic                                          rst_n;
+    logic                                          req_valid;
+    logic                                          req_ready;
+    req_t                                          req;
+    logic                                          verdict_valid;
+    logic                                          verdict_ready;
+    verdict_t                                      verdict;
+    logic                                          ack_valid;
+    logic                                          ack_ready;
+    ack_t                                          ack;
+    logic                                          fill_valid;
+    logic                                          fill_ready;
+    fill_t                                         fill;
+    logic                                          verdict_enable;
+    logic                                          verdict_wait;
+    logic                                          init_done;
+    logic                                          push_valid;
+    logic              [SESSION_W-1:0]             push_session;
+    msg_t                                          push_msg;
+    logic              [ SESSIONS-1:0][FREE_W-1:0] queue_free;
+    verdict_event_t                                verdict_event;
+    logic                                          removal_valid;
+    logic                                          removal_ready;
+    removal_t                                      removal;
+    logic                                          answer_valid;
+    logic                                          answer_ready;
+    answer_t                                       answer;
+    logic              [ SESSIONS-1:0]             orders_open;
+    logic              [ SESSIONS-1:0]             sweep_request;
+    logic              [ SESSIONS-1:0]             sweep_busy;
+    logic                                          instrument_valid;
+    logic                                          instrument_ready;
+    instrument_write_t                             instrument_write;
+    logic                                          instrument_done;
+    logic                                          instrument_refused;
+    unmatched_t                                    unmatched;
+    orders_counts_t                                counts;
 
     // Reference model, written from the table of events
-    model_side_t                      sides          [SLOTS];
-    bit                               enabled        [INSTRUMENTS];
-    int unsigned                      session_of     [INSTRUMENTS];
-    int unsigned                      security_of    [INSTRUMENTS];
-    expect_t                          expected       [SLOTS][$];
-    int                               verdict_of     [int];
-    verdict_plan_t                    verdict_plans  [$];
-    int                               next_rid;
-    longint                           closed_at      [SESSIONS];
-    int                               write_outcome  [$];
+    model_side_t                                   sides                 [      SLOTS];
+    bit                                            enabled               [INSTRUMENTS];
+    int unsigned                                   session_of            [INSTRUMENTS];
+    int unsigned                                   security_of           [INSTRUMENTS];
+    expect_t                                       expected              [      SLOTS] [$];
+    int                                            verdict_of            [int];
+    verdict_plan_t                                 verdict_plans         [          $];
+    int                                            next_rid;
+    longint                                        closed_at             [   SESSIONS];
+    int                                            write_outcome         [          $];
 
     // Send queue, decoder and exchange models
-    queued_t                          queues         [SESSIONS][$];
-    removal_entry_t                   removals       [$];
-    answer_t                          answers        [$];
-    req_t                             requests       [$];
-    instrument_write_t                writes         [$];
-    msg_t                             pushed         [$];
-    int unsigned                      pushed_session [$];
-    bit                               exchange_live  [SLOTS];
-    int unsigned                      exchange_count [SLOTS];
-    int unsigned                      exchange_leaves[SLOTS];
-    bit                               sending;
-    bit                               verdict_hold;
-    bit                               answer_offered;
-    bit                               exchange_answers;
-    int unsigned                      execute_percent;
-    int unsigned                      ready_percent;
-    int unsigned                      answer_percent;
-    int unsigned                      verdict_pass_percent;
-    int unsigned                      verdict_delay_max;
+    queued_t                                       queues                [   SESSIONS] [$];
+    removal_entry_t                                removals              [          $];
+    answer_t                                       answers               [          $];
+    req_t                                          requests              [          $];
+    instrument_write_t                             writes                [          $];
+    msg_t                                          pushed                [          $];
+    int unsigned                                   pushed_session        [          $];
+    bit                                            exchange_live         [      SLOTS];
+    int unsigned                                   exchange_count        [      SLOTS];
+    int unsigned                                   exchange_leaves       [      SLOTS];
+    bit                                            sending;
+    bit                                            verdict_hold;
+    bit                                            answer_offered;
+    bit                                            exchange_answers;
+    int unsigned                                   execute_percent;
+    int unsigned                                   ready_percent;
+    int unsigned                                   answer_percent;
+    int unsigned                                   verdict_pass_percent;
+    int unsigned                                   verdict_delay_max;
 
     // Results
-    longint                           cycle;
-    int                               errors;
-    int                               reported;
-    int unsigned                      unmatched_seen;
-    int unsigned                      exchange_cancels_seen;
-    int unsigned                      mismatches_seen;
-    int unsigned                      rejects_seen   [REASONS];
-    int unsigned                      request_takes;
-    int unsigned                      acks_seen;
-    int unsigned                      fills_seen;
-    int unsigned                      answers_taken;
-    longint                           first_take;
-    longint                           last_take;
-    int unsigned                      random_state;
+    longint                                        cycle;
+    int                                            errors;
+    int                                            reported;
+    int unsigned                                   unmatched_seen;
+    int unsigned                                   exchange_cancels_seen;
+    int unsigned                                   mismatches_seen;
+    int unsigned                                   rejects_seen          [    REASONS];
+    int unsigned                                   request_takes;
+    int unsigned                                   acks_seen;
+    int unsigned                                   fills_seen;
+    int unsigned                                   answers_taken;
+    longint                                        first_take;
+    longint                                        last_take;
+    int unsigned                                   random_state;
 
     tmq_oe_orders #(
         .CFG(CFG)
@@ -283,25 +283,37 @@ module tmq_oe_orders_tb;
     function automatic void expect_ack(int unsigned slot, int unsigned instrument, side_e side,
                                        ack_status_e status, int unsigned reason, int rid);
       expect_t entry;
-      entry            = '{kind: EXPECT_ACK, side: SIDE_BID, status: ACK_ACCEPTED, message: '0, default: 0};
-      entry.kind       = EXPECT_ACK;
+      entry = '{
+          kind: EXPECT_ACK,
+          side: SIDE_BID,
+          status: ACK_ACCEPTED,
+          message: '0,
+          default: 0
+      };
+      entry.kind = EXPECT_ACK;
       entry.instrument = instrument;
-      entry.side       = side;
-      entry.status     = status;
-      entry.reason     = reason;
-      entry.rid        = rid;
+      entry.side = side;
+      entry.status = status;
+      entry.reason = reason;
+      entry.rid = rid;
       if (rid >= 0 && verdict_of.exists(rid) && verdict_of[rid] == 2) return;
       expected[slot].push_back(entry);
     endfunction
 
     function automatic void expect_fill(int unsigned slot, int quantity);
       expect_t entry;
-      entry            = '{kind: EXPECT_ACK, side: SIDE_BID, status: ACK_ACCEPTED, message: '0, default: 0};
-      entry.kind       = EXPECT_FILL;
+      entry = '{
+          kind: EXPECT_ACK,
+          side: SIDE_BID,
+          status: ACK_ACCEPTED,
+          message: '0,
+          default: 0
+      };
+      entry.kind = EXPECT_FILL;
       entry.instrument = slot / 2;
-      entry.side       = side_e'(slot % 2);
-      entry.quantity   = quantity;
-      entry.rid        = -1;
+      entry.side = side_e'(slot % 2);
+      entry.quantity = quantity;
+      entry.rid = -1;
       expected[slot].push_back(entry);
     endfunction
 
@@ -328,7 +340,13 @@ module tmq_oe_orders_tb;
       end else if (request.kind != REQ_NEW && !side_row.live) begin
         expect_ack(slot, instrument, request.side, ACK_REJECT_UNKNOWN, REASON_NONE, rid);
       end else begin
-        entry = '{kind: EXPECT_ACK, side: SIDE_BID, status: ACK_ACCEPTED, message: '0, default: 0};
+        entry = '{
+            kind: EXPECT_ACK,
+            side: SIDE_BID,
+            status: ACK_ACCEPTED,
+            message: '0,
+            default: 0
+        };
         entry.kind = EXPECT_PUSH;
         entry.instrument = instrument;
         entry.side = request.side;
@@ -348,7 +366,7 @@ module tmq_oe_orders_tb;
           sides[slot].flight = FLIGHT_CANCEL;
           sides[slot].flight_count = side_row.live_count;
         end else begin
-          entry.message.kind = request.kind == REQ_NEW ? KIND_NEW : KIND_REPLACE;
+          entry.message.kind  = request.kind == REQ_NEW ? KIND_NEW : KIND_REPLACE;
           entry.message.token = {request.slot, COUNT_W'(side_row.next_count)};
           if (request.kind == REQ_REPLACE) begin
             entry.message.old_token = {request.slot, COUNT_W'(side_row.live_count)};
@@ -441,8 +459,9 @@ module tmq_oe_orders_tb;
     function automatic void model_removal(removal_t entry, int rid);
       int unsigned slot;
       slot = entry.message.slot;
-      if (sides[slot].flight == flight_of(entry.message.kind) &&
-          sides[slot].flight_count == entry.message.token.count) begin
+      if (sides[slot].flight == flight_of(
+              entry.message.kind
+          ) && sides[slot].flight_count == entry.message.token.count) begin
         sides[slot].flight = FLIGHT_NONE;
       end
       if (entry.answer != REASON_NONE) begin
@@ -479,8 +498,7 @@ module tmq_oe_orders_tb;
           slot = instrument * 2 + side;
           if (sides[slot].flight != FLIGHT_NONE) begin
             sides[slot].flight = FLIGHT_NONE;
-            expect_ack(slot, instrument, side_e'(side), ACK_REJECT_OTHER, REASON_SESSION_LOST,
-                       -1);
+            expect_ack(slot, instrument, side_e'(side), ACK_REJECT_OTHER, REASON_SESSION_LOST, -1);
           end
           sides[slot].live = 1'b0;
         end
@@ -518,8 +536,13 @@ module tmq_oe_orders_tb;
                                          int quantity);
       expect_t entry;
       if (expected[slot].size() == 0) begin
-        fault($sformatf("unexpected %s for slot %0d (status %0d reason %0d)",
-                        is_fill ? "fill" : "ack", slot, status, reason));
+        fault($sformatf(
+              "unexpected %s for slot %0d (status %0d reason %0d)",
+              is_fill ? "fill" : "ack",
+              slot,
+              status,
+              reason
+              ));
         return;
       end
       entry = expected[slot][0];
@@ -532,8 +555,13 @@ module tmq_oe_orders_tb;
           revert(slot, entry);
           void'(expected[slot].pop_front());
         end else begin
-          fault($sformatf("%s for slot %0d (status %0d reason %0d) while its request waits",
-                          is_fill ? "fill" : "ack", slot, status, reason));
+          fault($sformatf(
+                "%s for slot %0d (status %0d reason %0d) while its request waits",
+                is_fill ? "fill" : "ack",
+                slot,
+                status,
+                reason
+                ));
         end
         return;
       end
@@ -541,10 +569,21 @@ module tmq_oe_orders_tb;
       if (is_fill != (entry.kind == EXPECT_FILL) || instrument != entry.instrument ||
           side != entry.side || (!is_fill && (status != entry.status ||
           reason != entry.reason)) || (is_fill && quantity != entry.quantity)) begin
-        fault($sformatf({"slot %0d: got %s status %0d reason %0d quantity %0d, expected %s ",
-                         "status %0d reason %0d quantity %0d"}, slot, is_fill ? "fill" : "ack",
-                        status, reason, quantity, entry.kind == EXPECT_FILL ? "fill" : "ack",
-                        entry.status, entry.reason, entry.quantity));
+        fault($sformatf(
+              {
+                "slot %0d: got %s status %0d reason %0d quantity %0d, expected %s ",
+                "status %0d reason %0d quantity %0d"
+              },
+              slot,
+              is_fill ? "fill" : "ack",
+              status,
+              reason,
+              quantity,
+              entry.kind == EXPECT_FILL ? "fill" : "ack",
+              entry.status,
+              entry.reason,
+              entry.quantity
+              ));
       end
       if (entry.rid >= 0 && (!verdict_of.exists(entry.rid) || verdict_of[entry.rid] != 1)) begin
         fault($sformatf("held answer for slot %0d left before its pass verdict", slot));
@@ -568,12 +607,17 @@ module tmq_oe_orders_tb;
       entry = expected[slot][index];
       expected[slot].delete(index);
       if (entry.rid < 0) entry.message.vseq = message.vseq;
-      entry.message.verdict = (entry.rid < 0 || (verdict_of.exists(entry.rid) &&
-                                                 verdict_of[entry.rid] == 1)) ?
-          VERDICT_PASS : VERDICT_WAIT;
+      entry.message.verdict = (entry.rid < 0 || (verdict_of.exists(entry.rid) && verdict_of[
+                                                 entry.rid] == 1)) ? VERDICT_PASS : VERDICT_WAIT;
       if (message !== entry.message || session != entry.session) begin
-        fault($sformatf("push for slot %0d session %0d: %p, expected session %0d %p", slot,
-                        session, message, entry.session, entry.message));
+        fault($sformatf(
+              "push for slot %0d session %0d: %p, expected session %0d %p",
+              slot,
+              session,
+              message,
+              entry.session,
+              entry.message
+              ));
       end
       if (!orders_open[session]) begin
         fault($sformatf("push for slot %0d on a closed session", slot));
@@ -582,7 +626,7 @@ module tmq_oe_orders_tb;
         fault($sformatf("push for slot %0d after its reject verdict", slot));
       end
       queues[session].push_back('{message: message, session: session, rid: entry.rid,
-                                  pass: message.verdict == VERDICT_PASS});
+                                pass: message.verdict == VERDICT_PASS});
       pushed.push_back(message);
       pushed_session.push_back(session);
     endfunction
@@ -674,8 +718,8 @@ module tmq_oe_orders_tb;
           if (exchange_live[slot] && exchange_count[slot] == message.old_token.count) begin
             exchange_count[slot]  = message.token.count;
             exchange_leaves[slot] = message.quantity;
-            answers.push_back(make_answer(session, MSG_REPLACED, message.old_token, message.token,
-                                          0, 0, 0));
+            answers.push_back(make_answer(
+                              session, MSG_REPLACED, message.old_token, message.token, 0, 0, 0));
           end else begin
             answers.push_back(make_answer(session, MSG_REJECTED, message.token, '0, 1, 0, 0));
           end
@@ -701,17 +745,33 @@ module tmq_oe_orders_tb;
       if (!exchange_live[slot]) return;
       if (chance(10)) begin
         exchange_live[slot] = 1'b0;
-        answers.push_back(make_answer(session_of[slot/2], MSG_CANCELED,
-                                      {SLOT_W'(slot), COUNT_W'(exchange_count[slot])}, '0, 0, 0,
-                                      0));
+        answers.push_back(make_answer(
+                          session_of[slot/2],
+                          MSG_CANCELED,
+                          {
+                            SLOT_W'(slot), COUNT_W'(exchange_count[slot])
+                          },
+                          '0,
+                          0,
+                          0,
+                          0
+                          ));
         return;
       end
       quantity = 1 + draw() % exchange_leaves[slot];
       exchange_leaves[slot] -= quantity;
       if (exchange_leaves[slot] == 0) exchange_live[slot] = 1'b0;
-      answers.push_back(make_answer(session_of[slot/2], MSG_EXECUTED,
-                                    {SLOT_W'(slot), COUNT_W'(exchange_count[slot])}, '0, 0,
-                                    quantity, exchange_leaves[slot]));
+      answers.push_back(make_answer(
+                        session_of[slot/2],
+                        MSG_EXECUTED,
+                        {
+                          SLOT_W'(slot), COUNT_W'(exchange_count[slot])
+                        },
+                        '0,
+                        0,
+                        quantity,
+                        exchange_leaves[slot]
+                        ));
     endfunction
 
     // Watch every port at the edge, in the order the unit works
@@ -776,8 +836,10 @@ module tmq_oe_orders_tb;
         if (write_outcome.size() == 0) begin
           fault("instrument write answered that was never taken");
         end else if (instrument_refused !== 1'(write_outcome.pop_front())) begin
-          fault($sformatf("instrument write %s, expected otherwise",
-                          instrument_refused ? "refused" : "accepted"));
+          fault(
+              $sformatf(
+              "instrument write %s, expected otherwise", instrument_refused ? "refused" : "accepted"
+              ));
         end
       end
 
@@ -825,7 +887,7 @@ module tmq_oe_orders_tb;
         end else begin
           verdict_valid <= 1'b0;
         end
-        ack_ready <= chance(ready_percent);
+        ack_ready  <= chance(ready_percent);
         fill_ready <= chance(ready_percent);
         for (int s = 0; s < int'(SESSIONS); s++) begin
           queue_free[s] <= FREE_W'(CFG.queue_depth - queues[s].size());
@@ -870,14 +932,26 @@ module tmq_oe_orders_tb;
         if (waited++ > limit) begin
           for (int unsigned slot = 0; slot < SLOTS; slot++) begin
             if (expected[slot].size() != 0) begin
-              fault($sformatf("slot %0d still expects %0d reports, the first of kind %0d",
-                              slot, expected[slot].size(), expected[slot][0].kind));
+              fault($sformatf(
+                    "slot %0d still expects %0d reports, the first of kind %0d",
+                    slot,
+                    expected[slot].size(),
+                    expected[slot][0].kind
+                    ));
             end
           end
-          fault($sformatf({"not settled: %0d requests %0d writes %0d answers %0d removals ",
-                           "%0d verdicts %0d write outcomes"}, requests.size(), writes.size(),
-                          answers.size(), removals.size(), verdict_plans.size(),
-                          write_outcome.size()));
+          fault($sformatf(
+                {
+                  "not settled: %0d requests %0d writes %0d answers %0d removals ",
+                  "%0d verdicts %0d write outcomes"
+                },
+                requests.size(),
+                writes.size(),
+                answers.size(),
+                removals.size(),
+                verdict_plans.size(),
+                write_outcome.size()
+                ));
           break;
         end
         cycles(1);
@@ -901,19 +975,27 @@ module tmq_oe_orders_tb;
 
     task automatic write_instrument(int unsigned index, bit enable, int unsigned session,
                                     int unsigned security);
-      writes.push_back('{instrument: INSTR_W'(index), record: '{enabled: enable,
-                         session: SESSION_W'(session), security: security}});
+      writes.push_back(
+          '{instrument: INSTR_W'(index),
+          record: '{enabled: enable, session: SESSION_W'(session), security: security}});
     endtask
 
-    task automatic reply(logic [7:0] msg_type, int unsigned instrument, side_e side,
-                         int count, int reason = 0, int unsigned quantity = 0,
-                         int unsigned leaves = 0, int new_count = 0, int session = -1);
+    task automatic reply(logic [7:0] msg_type, int unsigned instrument, side_e side, int count,
+                         int reason = 0, int unsigned quantity = 0, int unsigned leaves = 0,
+                         int new_count = 0, int session = -1);
       token_t token;
       token_t new_token;
       token = {SLOT_W'(slot_of(instrument, side)), COUNT_W'(count)};
       new_token = {SLOT_W'(slot_of(instrument, side)), COUNT_W'(new_count)};
-      answers.push_back(make_answer(session < 0 ? session_of[instrument] : session, msg_type,
-                                    token, new_token, reason, quantity, leaves));
+      answers.push_back(make_answer(
+                        session < 0 ? session_of[instrument] : session,
+                        msg_type,
+                        token,
+                        new_token,
+                        reason,
+                        quantity,
+                        leaves
+                        ));
     endtask
 
     // Send every firm message of a session to the exchange model without answers
@@ -995,11 +1077,11 @@ module tmq_oe_orders_tb;
         @(negedge clk);
         if (init_done) break;
         open_cycles++;
-        check(!instrument_ready && !req_ready && !answer_ready && !removal_ready &&
-              !verdict_ready, "port ready during the reset sweep");
+        check(!instrument_ready && !req_ready && !answer_ready && !removal_ready && !verdict_ready,
+              "port ready during the reset sweep");
       end
-      check(open_cycles >= INSTRUMENTS - 1, $sformatf("reset sweep ended after %0d cycles",
-                                                  open_cycles));
+      check(open_cycles >= INSTRUMENTS - 1, $sformatf(
+            "reset sweep ended after %0d cycles", open_cycles));
       $display("%s: reset sweep took %0d cycles, write taken after it", NAMES[b], open_cycles);
     endtask
 
@@ -1182,8 +1264,8 @@ module tmq_oe_orders_tb;
             (session_of[7] + 1) % SESSIONS);
       reply(MSG_EXECUTED, 7, SIDE_BID, 0, 0, 1, 0, 0, (session_of[7] + 1) % SESSIONS);
       reply(MSG_HEARTBEAT, 7, SIDE_BID, 0);
-      answers.push_back(make_answer(0, MSG_ACCEPTED, {SLOT_W'(2 * INSTRUMENTS), COUNT_W'(0)}, '0,
-                                    0, 0, 0));
+      answers.push_back(make_answer(
+                        0, MSG_ACCEPTED, {SLOT_W'(2 * INSTRUMENTS), COUNT_W'(0)}, '0, 0, 0, 0));
       reply(MSG_CANCELED, 7, SIDE_ASK, 0);
       reply(MSG_REPLACED, 7, SIDE_BID, 0, 0, 0, 0, sides[bid].flight_count);
       reply(MSG_ACCEPTED, 7, SIDE_BID, sides[bid].flight_count);
@@ -1199,7 +1281,7 @@ module tmq_oe_orders_tb;
     task automatic test_write_in_flight();
       int unsigned slot;
       int unsigned moved;
-      slot = slot_of(5, SIDE_BID);
+      slot  = slot_of(5, SIDE_BID);
       moved = (session_of[5] + 1) % SESSIONS;
       request(REQ_NEW, 5, SIDE_BID);
       wait (requests.size() == 0);
@@ -1343,8 +1425,8 @@ module tmq_oe_orders_tb;
             reply(MSG_CANCELED, delay % INSTRUMENTS, side_e'(pass), sides[slot].live_count);
           end
           settle();
-          check(quiet(slot) && !sides[slot].live, $sformatf("slot %0d busy after delay %0d",
-                                                            slot, delay));
+          check(quiet(slot) && !sides[slot].live, $sformatf(
+                "slot %0d busy after delay %0d", slot, delay));
         end
       end
       verdict_enable = 1'b0;
@@ -1361,7 +1443,7 @@ module tmq_oe_orders_tb;
       request(REQ_REPLACE, 1, SIDE_BID);
       settle();
       verdict_enable = 1'b1;
-      verdict_hold = 1'b1;
+      verdict_hold   = 1'b1;
       request(REQ_NEW, 1, SIDE_ASK);
       request(REQ_NEW, 5, SIDE_ASK);
       wait (requests.size() == 0);
@@ -1370,7 +1452,7 @@ module tmq_oe_orders_tb;
       wait (requests.size() == 0);
       @(negedge clk);
       orders_open[session] = 1'b0;
-      closed_at[session] = cycle;
+      closed_at[session]   = cycle;
       queue_flush(session, REASON_SESSION_DOWN);
       cycles(20);
       verdict_plans[0].pass = 1'b1;
@@ -1416,7 +1498,7 @@ module tmq_oe_orders_tb;
       cycles(6);
       @(negedge clk);
       orders_open[session] = 1'b0;
-      closed_at[session] = cycle;
+      closed_at[session]   = cycle;
       queue_flush(session, REASON_SESSION_LOST);
       wait (removals.size() == 0);
       cycles(2);
@@ -1531,9 +1613,9 @@ module tmq_oe_orders_tb;
       settle(20000);
       execute_percent = 0;
       settle();
-      $display("%s: seed %0d, verdicts %s: %0d requests, %0d pushes in all, %0d answers, %0d acks, %0d fills",
-               NAMES[b], seed, verdict_enable ? "on" : "off", request_takes, pushed.size(),
-               answers_taken, acks_seen, fills_seen);
+      $display("%s: seed %0d, verdicts %s: %0d requests, %0d answers, %0d acks, %0d fills",
+               NAMES[b], seed, verdict_enable ? "on" : "off", request_takes, answers_taken,
+               acks_seen, fills_seen);
       sending = 1'b0;
       exchange_answers = 1'b0;
       ready_percent = 100;
@@ -1583,9 +1665,9 @@ module tmq_oe_orders_tb;
         session_of[i] = 0;
         security_of[i] = 0;
       end
-      $display("%s: build with %0d instruments, %0d sessions, queue %0d, reports %0d, verdicts %0d",
-               NAMES[b], INSTRUMENTS, SESSIONS, CFG.queue_depth, CFG.report_depth,
-               CFG.verdict_depth);
+      $display(
+          "%s: build with %0d instruments, %0d sessions, queue %0d, reports %0d, verdicts %0d",
+          NAMES[b], INSTRUMENTS, SESSIONS, CFG.queue_depth, CFG.report_depth, CFG.verdict_depth);
       cycles(3);
 
       run("reset sweep");
