@@ -3656,3 +3656,222 @@ for latches, loops and undriven nets on its own. Synthesized alone at the slow c
 project's constraints, it has 8,926 cells, 1,520 of them registers, and a worst setup slack of
 +780 ps against the 1,739 ps clock before layout. Its worst paths are the 32-bit subtractions of
 beat 5 from the session's rcv_nxt. It has not been placed and routed.
+
+Order-entry orders unit
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The orders unit (``tmq_oe_orders``) takes requests, verdicts, exchange answers, removals from
+the send queues, instrument writes and session-loss sweeps, and runs every one of them that
+touches an instrument through one read-modify-write pipeline at one event a cycle. The pipeline
+(``tmq_oe_orders_pipe``) holds the two tables, and the report FIFO
+(``tmq_oe_orders_reports``) holds the acks and fills until the ack or fill port takes them.
+
+Tables
+^^^^^^
+
+Both tables have one row per instrument and sit behind ``tmq_ram_1r1w``. The instrument RAM
+holds the whole ``instrument_t`` record (enable, session, security id), and the order RAM holds
+``order_row_t`` with both sides. The enable and session of every instrument are also kept in
+flops, which the request port and the sweep read. The flops and both RAMs are written in the
+same cycle, at the write-back of an accepted instrument write. A reset sweep writes every row of
+both RAMs to zero in the first ``instruments`` cycles after reset, and every port stays closed
+until it ends.
+
+Issue
+^^^^^
+
+One event enters the pipeline in a cycle, taken straight from its port, in this order: an
+exchange answer, a sweep step, a removal, an instrument write, a request. A lower port is not
+ready in a cycle when a higher one is valid. The request port is also
+closed while an instrument write is anywhere in the pipeline, while the verdict port is enabled
+and ``verdict_depth`` requests wait for verdicts, and while the session that the instrument's
+flops name has no queue entry left. A session's free entries are counted past the requests of
+that session already in the pipeline. The request carries the session and the enable that the
+port read.
+
+Pipeline
+^^^^^^^^
+
+.. list-table:: Pipeline stages, cycle 0 being the handshake
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - 0
+     - Port arbitration, request decode and MALFORMED check, session lookup in the flops
+   * - E1 (1)
+     - Read of both RAMs by instrument, forwarding selects for E2
+   * - E2 (2)
+     - RAM data, or a forwarded row, captured for E3
+   * - E3 (3)
+     - The event's rule on the row: request checks, token counts, answer matching, sweep and
+       removal effects, the instrument write check, and the report and message fields
+   * - E4 (4)
+     - Queue write and its session check, write-back of both tables, report FIFO write, the
+       instrument write outcome, unmatched information and counter events
+
+A request that passes its checks in E3 writes its message into the send queue in E4, in the
+same cycle as its row, and only when the session it carries is open for orders in that cycle
+and its verdict is not already known as a reject. Otherwise E4 writes the row as E3 read it.
+A report written in E4 reaches the head of an empty FIFO in cycle 5.
+
+Forwarding
+^^^^^^^^^^
+
+The RAM read in E1 misses the rows that the three older events in E2, E3 and E4 will write. E2
+therefore takes the row that E4 writes in that cycle, or else the row that E4 wrote one cycle
+earlier, kept in a register, and E3 takes the row that E4 writes in its own cycle. The match is
+made on the instrument alone, so every event sees the whole row (both sides and the instrument
+record) as left by every older event of its instrument, whatever the kinds and sides. The
+selects for E2 are computed one cycle earlier, so E2 only multiplexes. The row forwarded from E4
+is the row that E4 writes, after its session and verdict checks.
+
+Verdicts and held answers
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Requests taken with the verdict port enabled are numbered (vseq). The verdict port is ready
+while a request from an earlier cycle waits. A verdict is checked against the slot of its
+request, which the unit keeps for every waiting request, and a mismatch counts as a reject. The
+unit broadcasts every verdict on ``verdict_event_o`` one cycle after it is taken. A pass never
+enters the pipeline. Each event carries its own verdict state along the stages, updated from
+the verdicts taken on the way, so a message is queued as VERDICT_PASS when its verdict was
+taken before its E4 cycle and as VERDICT_WAIT otherwise. A broadcast therefore never concerns
+the message written in the same cycle, and the send queue applies it only to messages already
+queued.
+
+An answer that the unit makes itself for a request whose verdict is unknown in E4 (an
+immediate reject, the unknown-order ack, SESSION_DOWN) is written into the FIFO held with its
+vseq. The broadcast releases a held entry on a pass and marks it dropped on a reject. The head
+waits while held, and a dropped head leaves without being offered. A removal carries its
+message's verdict state, and when that state is VERDICT_WAIT the unit takes the verdict from
+its own record of verdicts already taken.
+
+Report FIFO and credits
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The FIFO has ``report_depth`` entries in flops. Only its head is offered, on the ack port or the
+fill port, so every report leaves in pipeline order. Every event except an instrument write
+reserves one credit when it is issued. The credit returns when the event's report leaves the
+FIFO, or at its write-back when it writes none (a queued message, an answer that matches nothing,
+a removal after a reject verdict). A full FIFO thus stalls the answer, removal and request ports and
+never overflows.
+
+Session-loss sweep
+^^^^^^^^^^^^^^^^^^
+
+A pulse on ``sweep_request_i`` sets a pending bit for the session, and ``sweep_busy_o`` stays
+high from then until the sweep has ended and its last step has left the pipeline. Sweeps run one
+at a time, lowest session first. The sweep walks the instruments in order and skips an instrument
+whose flops name another session in one cycle. For an instrument on the session it issues one
+step per side, each holding a credit. A step answers a side in flight with SESSION_LOST and
+clears its flight, and it clears a live side. You must request the sweep only after the send
+queue has handed over every removal of the session's flush, so that every removal is ahead of
+the sweep in the pipeline.
+
+Ports
+^^^^^
+
+.. list-table:: Orders unit ports besides the request, verdict, ack and fill ports
+   :header-rows: 1
+   :widths: 36 10 54
+
+   * - Port
+     - Dir
+     - Function
+   * - ``verdict_enable_i``
+     - in
+     - The verdict port enable
+   * - ``verdict_wait_o``
+     - out
+     - A request waits for its verdict, or one is taken in this cycle with the port enabled
+   * - ``init_done_o``
+     - out
+     - The reset sweep has ended
+   * - ``push_valid_o``, ``push_session_o``, ``push_msg_o``
+     - out
+     - Message write into a send queue (``msg_t``), one cycle, always taken
+   * - ``queue_free_i``
+     - in
+     - Free order entries of each send queue, counted before this cycle's write
+   * - ``verdict_event_o``
+     - out
+     - Every verdict taken, one cycle later (``verdict_event_t``)
+   * - ``removal_valid_i``, ``removal_ready_o``, ``removal_i``
+     - in, out, in
+     - Message removed from a send queue (``removal_t``), with the reject it answers by
+   * - ``answer_valid_i``, ``answer_ready_o``, ``answer_i``
+     - in, out, in
+     - Exchange answer from the decoder (``answer_t``)
+   * - ``orders_open_i``
+     - in
+     - Each session is ESTABLISHED with ORDERS_ON
+   * - ``sweep_request_i``, ``sweep_busy_o``
+     - in, out
+     - Start of a session's sweep, and the sweep pending or running
+   * - ``instrument_valid_i``, ``instrument_ready_o``, ``instrument_i``
+     - in, out, in
+     - Instrument write (``instrument_write_t``)
+   * - ``instrument_done_o``, ``instrument_refused_o``
+     - out
+     - One-cycle outcome of the write, four cycles after its handshake
+   * - ``unmatched_o``
+     - out
+     - An unmatched answer or an exchange's own cancel (``unmatched_t``), one cycle
+   * - ``counts_o``
+     - out
+     - One-cycle counter events (``orders_counts_t``): verdict mismatch, unmatched answer,
+       exchange cancel, and rejects by reason
+
+Timing
+^^^^^^
+
+.. list-table:: Orders unit latencies
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Path
+     - Cycles
+   * - Request handshake to its queue write
+     - 4
+   * - Answer handshake to its report at the FIFO head, FIFO empty
+     - 5
+   * - Instrument write handshake to its outcome
+     - 4
+   * - Verdict handshake to its broadcast
+     - 1
+
+E3 holds the longest logic: the row multiplexer, 21-bit compares of the counts and the 21-bit
+increment of the next count. The E4 session check and verdict state select which row is written
+and forwarded, which adds one multiplexer ahead of E2 and E3.
+
+Decisions beyond the specification
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+- An answer's slot is taken from its token, and from the new token for REPLACED.
+- A removal always writes its reject when it carries one, also when the side's flight no longer
+  matches the message, since its request has no other answer.
+- The exchange's own cancel is reported on ``unmatched_o`` as well as counted as an exchange
+  cancel, so software sees its token.
+- A request naming a session beyond the configured count is rejected SESSION_DOWN rather than
+  holding the port.
+- A message's vseq is the request's sequence number also when the verdict port is off, and is
+  then meaningless.
+
+Verification
+^^^^^^^^^^^^
+
+The unit testbench (``tmq_oe_orders_tb``) runs two builds side by side, a small one (8
+instruments, queues of 4, 8 reports, 4 waiting verdicts) and the default sizes. It drives the
+ports with behavioural send queues, a decoder and an exchange that answers committed messages
+and trades and cancels resting orders, and checks every ack, fill, queue write and instrument
+write outcome against a reference written from the event table, per side and in order. Its
+tests cover the reset sweep, every request reject, every answer kind, executions, unmatched
+answers, review cases O1, O4, O6, O8, O9 (through a forced count in the small build only),
+O10 (the ports stay closed through the reset sweep) and O11, held answers and verdict
+mismatches, verdicts before, at and after the queue write, orders-off and a session loss with
+sides in flight, live and waiting for verdicts, and random traffic on fixed seeds with
+back-pressure on the ack and fill ports. With verdicts on, the default build takes 256 requests
+in 256 cycles. ``make unit`` runs it, and ``make lint-oe`` lints the unit and the testbench. The
+unit passes the elaboration check for latches, loops and undriven nets on its own. It has not
+been synthesized or timed on its own, and it has no formal proof yet.
