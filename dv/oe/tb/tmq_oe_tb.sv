@@ -315,6 +315,10 @@ module tmq_oe_tb;
     tmq_oe_log::note(message);
   endfunction
 
+  // Session cuts that wait for a frame whose last beat was offered without abort and is held
+  int     cut_command[MAX_SESSIONS] = '{default: 0};
+  longint cut_write_cycle[MAX_SESSIONS];
+
   // Forget everything that a reset of the block discards
   function automatic void reset_scoreboard();
     if (model != null) model.reset();
@@ -324,6 +328,7 @@ module tmq_oe_tb;
     ack_since = -1;
     fill_since = -1;
     verdicts_on_shadow = 1'b0;
+    foreach (cut_command[s]) cut_command[s] = 0;
   endfunction
 
   always @(negedge rst_ni) reset_scoreboard();
@@ -412,6 +417,32 @@ module tmq_oe_tb;
     u_verdicts.push(make_verdict(slot, pass), cycle + delay);
   endfunction
 
+  // The session of a frame whose last beat is offered now without abort and not taken
+  function automatic int held_last_beat();
+    logic [7:0] bytes[$];
+    if (!(tx_valid && tx_last && !tx_abort && !tx_ready)) return -1;
+    bytes = u_tx.current.bytes;
+    if (bytes.size() < 36) return -1;
+    return model.session_of_port(int'({bytes[34], bytes[35]}));
+  endfunction
+
+  function automatic void apply_cut(int session, int command, longint when);
+    if (command == COMMAND_ABORT) model.session_end(session, when);
+    else model.orders_off(session, when);
+  endfunction
+
+  // ORDERS_OFF and ABORT cut the model's queue at once, unless the held frame still commits
+  function automatic void cut_session(int session, int command);
+    if (held_last_beat() == session) begin
+      cut_command[session] = command;
+      cut_write_cycle[session] = cycle;
+      note($sformatf("session %0d: cut waits for the frame whose last beat was offered without abort",
+                     session));
+    end else begin
+      apply_cut(session, command, cycle);
+    end
+  endfunction
+
   // Judge a register write at its handshake where the answer depends on that cycle
   function automatic void write_taken(logic [11:0] address, logic [31:0] data);
     write_t write;
@@ -437,9 +468,9 @@ module tmq_oe_tb;
             answer_bytes[session] = 0;
             answers_consumed[session] = exchange.answered[session].size();
           end
-          COMMAND_ABORT: model.session_end(session, cycle);
+          COMMAND_ABORT: cut_session(session, COMMAND_ABORT);
           COMMAND_ORDERS_ON: model.orders_on(session, cycle);
-          COMMAND_ORDERS_OFF: model.orders_off(session, cycle);
+          COMMAND_ORDERS_OFF: cut_session(session, COMMAND_ORDERS_OFF);
           default: ;
         endcase
       end
@@ -484,6 +515,12 @@ module tmq_oe_tb;
         frame = u_tx.frames.pop_front();
         if (keep_frames) frames_seen.push_back(frame);
         model.frame(frame);
+        for (int s = 0; s < int'(SIZES.sessions); s++) begin
+          if (cut_command[s] != 0) begin
+            apply_cut(s, cut_command[s], cut_write_cycle[s]);
+            cut_command[s] = 0;
+          end
+        end
       end
 
       // Answers and verdicts first, as they enter the order pipeline ahead of requests
@@ -901,6 +938,7 @@ module tmq_oe_tb;
   `include "tmq_oe_tests_random.svh"
   `include "tmq_oe_tests_targets.svh"
   `include "tmq_oe_tests_tcp.svh"
+  `include "tmq_oe_tests_findings.svh"
 
   `undef OE_TEST
 

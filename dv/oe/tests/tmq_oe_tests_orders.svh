@@ -228,6 +228,24 @@
   endtask
   `OE_TEST("oe_exchange_cancel", test_exchange_cancel)
 
+  // A trade of the old order reported after its replace is a fill, and the new order stays live
+  task automatic test_replace_old_execution();
+    logic [31:0] old_token;
+    bring_up(1, 4);
+    request_settled(KIND_NEW, 1, 0, 1000, 50);
+    old_token = make_token(2, model.sides[2].live_count);
+    request_settled(KIND_REPLACE, 1, 0, 1010, 50);
+    note("the exchange reports a full trade of the old order after the REPLACED");
+    if (!exchange.send_raw(0, tmq_oe_exchange_pkg::executed_message(old_token, 20, 1000, 0))) begin
+      fail("the exchange could not queue the execution of the old order");
+    end
+    wait_slot(2);
+    if (!model.live(2)) fail("the execution of the old token ended the replaced order");
+    request_settled(KIND_CANCEL, 1, 0);
+    if (model.live(2)) fail("the cancel of the replaced order did not end it");
+  endtask
+  `OE_TEST("oe_replace_old_execution", test_replace_old_execution)
+
   // An instrument write is refused while a side is live, then accepted once it is not
   task automatic test_instrument_write_live();
     bring_up(2, 4);

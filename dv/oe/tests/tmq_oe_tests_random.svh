@@ -2,8 +2,24 @@
 
   // Four sessions, every instrument, random verdicts and back-pressure on every output
   task automatic random_run(input int unsigned total, input bit with_verdicts, input bit speculation,
-                            input int unsigned ready_permille);
-    bring_up(4, int'(SIZES.instruments));
+                            input int unsigned ready_permille, input bit faults = 1'b0);
+    if (!faults) begin
+      bring_up(4, int'(SIZES.instruments));
+    end else begin
+      // Set the timers before CONNECT, since a session may keep the timeout it last took
+      setup_block();
+      write_ok(ADDR_TICK_DIVIDER, 32'd1);
+      write_ok(ADDR_RTO_INITIAL, 32'd400);
+      write_ok(ADDR_RTO_MAX, 32'd3200);
+      write_ok(ADDR_RETRY_LIMIT, 32'd12);
+      write_ok(ADDR_PERSIST, 32'd300);
+      write_ok(ADDR_DELAYED_ACK, 32'd10);
+      for (int s = 0; s < 4; s++) connect(s);
+      set_instruments(0, int'(SIZES.instruments), 4);
+      exchange.set_faults(2, 2, 2, 1, 1);
+      exchange.set_delay(0, 20);
+      note("network faults on both links");
+    end
     exchange.execute_percent = 20;
     exchange.partial_percent = 100;
     exchange.reject_percent = 5;
@@ -23,6 +39,16 @@
     note($sformatf("%0d random requests, verdicts %0b, speculation %0b, ready %0d per mille", total,
                    with_verdicts, speculation, ready_permille));
     random_traffic(total, int'(SIZES.instruments), 4);
+    if (faults) begin
+      note($sformatf("network: %0d frames dropped, %0d duplicated, %0d reordered, %0d corrupted, %0d with FCS errors",
+                     exchange.uplink.dropped + exchange.downlink.dropped,
+                     exchange.uplink.duplicated + exchange.downlink.duplicated,
+                     exchange.uplink.reordered + exchange.downlink.reordered,
+                     exchange.uplink.corrupted + exchange.downlink.corrupted,
+                     exchange.uplink.fcs_errors + exchange.downlink.fcs_errors));
+    end
+    exchange.set_faults(0, 0, 0, 0, 0);
+    exchange.set_delay(0, 0);
     exchange.execute_percent = 0;
     exchange.reject_percent = 0;
     exchange.unknown_percent = 0;
@@ -42,6 +68,11 @@
     random_run(2000, 1'b1, 1'b0, 800);
   endtask
   `OE_TEST("oe_random_firm", test_random_firm)
+
+  task automatic test_random_faults();
+    random_run(1000, 1'b1, 1'b1, 800, 1'b1);
+  endtask
+  `OE_TEST("oe_random_faults", test_random_faults)
 
   // Requests that break the one-a-side rule on a few instruments, to meet IN_FLIGHT and LIVE
   task automatic test_random_rule_breaking();

@@ -84,6 +84,13 @@
     wait_slot(3);
 
     settle();
+    note($sformatf("model counts %0d committed, %0d rejected and %0d late speculative frames",
+                   model.counters[COUNT_SPEC_COMMITTED], model.counters[COUNT_SPEC_REJECTED],
+                   model.counters[COUNT_SPEC_LATE]));
+    if (model.counters[COUNT_SPEC_COMMITTED] != 1 || model.counters[COUNT_SPEC_REJECTED] != 1 ||
+        model.counters[COUNT_SPEC_LATE] != 2) begin
+      fail("the verdicts did not meet their frames as the test intends");
+    end
     check_reg(ADDR_COUNTERS + 12'(4 * COUNT_SPEC_COMMITTED), "SPEC_COMMITTED");
     check_reg(ADDR_COUNTERS + 12'(4 * COUNT_SPEC_REJECTED), "SPEC_REJECTED");
     check_reg(ADDR_COUNTERS + 12'(4 * COUNT_SPEC_LATE), "SPEC_LATE");
