@@ -75,6 +75,7 @@ module tmq_oe_rx_assemble
   logic                  merge_valid_q;
   word_t                 merge_data_q;
   logic  [   KEEP_W-1:0] merge_kept_q;
+  logic  [   KEEP_W-1:0] merge_upper_q;
   logic                  merge_last_q;
   logic                  merge_commit_q;
   logic  [   KEEP_W-1:0] upper_kept;
@@ -162,15 +163,17 @@ module tmq_oe_rx_assemble
     if (lane_valid_q) begin
       merge_data_q   <= rotated_data;
       merge_kept_q   <= rotated_kept;
+      merge_upper_q  <= upper;
       merge_last_q   <= lane_last_q;
       merge_commit_q <= lane_commit_q;
     end
   end
 
   // Merge into the open word. Kept bytes are contiguous, so lanes below the shift belong to the
-  // next word, unless the beat holds the first kept bytes and nothing above the shift.
-  assign upper_kept = merge_kept_q & upper;
-  assign lower_kept = merge_kept_q & ~upper;
+  // next word, unless the beat holds the first kept bytes and nothing above the shift. The lane
+  // mask travels with the beat to keep the shift's subtract off the merge path.
+  assign upper_kept = merge_kept_q & merge_upper_q;
+  assign lower_kept = merge_kept_q & ~merge_upper_q;
   assign take = upper_kept != '0 ? upper_kept : lower_kept;
   assign complete = merge_valid_q && merge_kept_q[KEEP_W-1];
 
