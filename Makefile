@@ -250,7 +250,10 @@ lint-oe:
 	@echo "lint: $(OE_ORDERS_TB_TOP)"
 	$(VERILATOR_LINT) $(OE_ORDERS_LINT_FLAGS) --top-module $(OE_ORDERS_TB_TOP) $(OE_ORDERS_SOURCES)
 	$(SLANG_LINT) --top $(OE_ORDERS_TB_TOP) $(OE_ORDERS_SOURCES)
-	@echo "lint: 16 order-entry builds clean"
+	@echo "lint: $(OE_TB_TOP)"
+	$(VERILATOR_LINT) --top-module $(OE_TB_TOP) -f $(OE_RTL_F) -f $(MACROS_F) -f $(OE_TB_F)
+	$(SLANG_LINT) --top $(OE_TB_TOP) -f $(OE_RTL_F) -f $(MACROS_F) -f $(OE_TB_F)
+	@echo "lint: 17 order-entry builds clean"
 
 # Run one unit testbench and add its closing line to the running sums. A bench that exits with
 # an error or prints no closing line counts one failure more.
