@@ -3680,14 +3680,21 @@ until it ends.
 Issue
 ^^^^^
 
-One event enters the pipeline in a cycle, taken straight from its port, in this order: an
-exchange answer, a sweep step, a removal, an instrument write, a request. A lower port is not
-ready in a cycle when a higher one is valid. The request port is also
-closed while an instrument write is anywhere in the pipeline, while the verdict port is enabled
-and ``verdict_depth`` requests wait for verdicts, and while the session that the instrument's
-flops name has no queue entry left. A session's free entries are counted past the requests of
-that session already in the pipeline. The request carries the session and the enable that the
-port read.
+One event enters the pipeline in a cycle, in this order: a held request, an exchange answer, a
+sweep step, a removal, an instrument write, a request from the port. A lower port is not ready
+in a cycle when a higher one is valid, except the request port. A request taken in a cycle in
+which another event enters is held in a register and enters in the next cycle, ahead of every
+event taken after it, so events still enter in the order in which they were taken and the
+request port takes one request a cycle. While requests keep arriving every cycle after such a
+cycle, each one is held in turn, and answers, removals and sweep steps wait for a cycle without a
+request.
+
+The request port is closed while a sweep step waits, while an instrument write is offered or is
+anywhere in the pipeline, while the verdict port is enabled and ``verdict_depth`` requests wait
+for verdicts, and while the session that the instrument's flops name has no queue entry left. A
+session's free entries are counted past the requests of that session already held or in the
+pipeline. An instrument write waits until no request is held. The request carries the session
+and the enable that the port read.
 
 Pipeline
 ^^^^^^^^
@@ -3752,7 +3759,8 @@ Report FIFO and credits
 
 The FIFO has ``report_depth`` entries in flops. Only its head is offered, on the ack port or the
 fill port, so every report leaves in pipeline order. Every event except an instrument write
-reserves one credit when it is issued. The credit returns when the event's report leaves the
+reserves one credit when it is issued, and a request when the port takes it, so two credits can
+be reserved in one cycle. The credit returns when the event's report leaves the
 FIFO, or at its write-back when it writes none (a queued message, an answer that matches nothing,
 a removal after a reject verdict). A full FIFO thus stalls the answer, removal and request ports and
 never overflows.
@@ -3833,7 +3841,7 @@ Timing
    * - Path
      - Cycles
    * - Request handshake to its queue write
-     - 4
+     - 4, or 5 when the request is held
    * - Answer handshake to its report at the FIFO head, FIFO empty
      - 5
    * - Instrument write handshake to its outcome

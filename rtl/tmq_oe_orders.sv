@@ -93,8 +93,17 @@ module tmq_oe_orders
   logic                                               removal_take;
   logic                                               instrument_take;
   logic                                               sweep_issue;
-  logic                                               reserve;
+  logic                                               issue_other;
+  logic              [                1:0]            reserve;
   orders_event_t                                      event_d;
+
+  // A request taken in the cycle another event had the pipeline
+  orders_event_t                                      hold_q;
+  logic                                               hold_valid_q;
+  logic                                               hold_push;
+  logic                                               req_bypass;
+  logic                                               request_issue;
+  orders_event_t                                      port_event;
 
   // Request port checks
   logic                                               port_in_range;
@@ -271,7 +280,8 @@ module tmq_oe_orders
     queue_room  = '1;
     open_padded = '0;
     for (int unsigned s = 0; s < SESSIONS; s++) begin
-      queue_room[s]  = 32'(queue_free_i[s]) > 32'(claims[s]);
+      queue_room[s] = 32'(queue_free_i[s]) >
+          32'(claims[s]) + 32'(hold_valid_q && hold_q.row && hold_q.session == session_t'(s));
       open_padded[s] = orders_open_i[s];
     end
   end
@@ -279,22 +289,50 @@ module tmq_oe_orders
   assign waiting = vseq_next_q - vseq_head_q;
   assign verdict_room = !verdict_enable_i || 32'(waiting) < VERDICT_DEPTH;
 
-  // Offer each port in issue order: answers, sweep steps, removals, instrument writes, requests
+  // Offer each port in issue order: a held request, answers, sweep steps, removals, instrument
+  // writes, requests. A request taken in the cycle of another event is held one cycle, and it
+  // enters ahead of everything taken after it, so the order of entry stays the order of taking.
   assign credit_ok = credit_q != '0;
-  assign answer_ready_o = init_done && credit_ok;
-  assign sweep_issue = init_done && credit_ok && sweep_want && !answer_valid_i;
-  assign removal_ready_o = init_done && credit_ok && !answer_valid_i && !sweep_want;
-  assign instrument_ready_o = init_done && !write_busy &&
+  assign answer_ready_o = init_done && credit_ok && !hold_valid_q;
+  assign sweep_issue = init_done && credit_ok && sweep_want && !answer_valid_i && !hold_valid_q;
+  assign removal_ready_o = init_done && credit_ok && !answer_valid_i && !sweep_want &&
+      !hold_valid_q;
+  assign instrument_ready_o = init_done && !write_busy && !hold_valid_q &&
       !(credit_ok && (answer_valid_i || sweep_want || removal_valid_i));
-  assign req_ready_o = init_done && credit_ok && !write_busy && !answer_valid_i && !sweep_want &&
-      !removal_valid_i && !instrument_valid_i && verdict_room &&
-      (!port_in_range || queue_room[port_session]);
 
   assign answer_take = answer_valid_i && answer_ready_o;
   assign removal_take = removal_valid_i && removal_ready_o;
   assign instrument_take = instrument_valid_i && instrument_ready_o;
+  assign issue_other = answer_take || sweep_issue || removal_take || instrument_take;
+
+  // The request port holds only for credits, queue room, verdict room and instrument writes
+  assign req_ready_o = init_done && CREDIT_W'(answer_take || sweep_issue || removal_take) <
+      credit_q && !write_busy && !sweep_want && !instrument_valid_i && verdict_room &&
+      (!port_in_range || queue_room[port_session]);
   assign req_take = req_valid_i && req_ready_o;
-  assign reserve = answer_take || sweep_issue || removal_take || req_take;
+
+  // Enter a request at once when the pipeline is free, else hold it
+  assign req_bypass = req_take && !hold_valid_q && !issue_other;
+  assign hold_push = req_take && !req_bypass;
+  assign request_issue = hold_valid_q || req_bypass;
+  assign reserve = 2'(answer_take || sweep_issue || removal_take) + 2'(req_take);
+
+  assign port_event = request_event(req_i, port_session, port_enabled, verdict_enable_i,
+                                    vseq_next_q);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+    end else begin
+      hold_valid_q <= hold_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_push) begin
+      hold_q <= port_event;
+    end
+  end
 
   // Build the issued event
   always_comb begin
@@ -308,8 +346,10 @@ module tmq_oe_orders
                                verdict_take_event);
     end else if (instrument_take) begin
       event_d = write_event(instrument_i);
-    end else if (req_take) begin
-      event_d = request_event(req_i, port_session, port_enabled, verdict_enable_i, vseq_next_q);
+    end else if (hold_valid_q) begin
+      event_d = hold_q;
+    end else if (req_bypass) begin
+      event_d = port_event;
     end
   end
 
@@ -538,12 +578,12 @@ module tmq_oe_orders
 
   // One event issued a cycle
   assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(
-      {answer_take, sweep_issue, removal_take, instrument_take, req_take}
+      {answer_take, sweep_issue, removal_take, instrument_take, request_issue}
   ))
   else $error("tmq_oe_orders: two events issued in one cycle");
 
   // No request while an instrument write is in the pipeline
-  assert property (@(posedge clk) disable iff (!rst_ni) write_busy |-> !req_take)
+  assert property (@(posedge clk) disable iff (!rst_ni) write_busy |-> !req_take && !hold_valid_q)
   else $error("tmq_oe_orders: request taken behind an instrument write");
 
   // Verdicts only for requests taken in earlier cycles, never more waiting than the depth
@@ -558,7 +598,7 @@ module tmq_oe_orders
     32'(credit_q) + 32'(report_count) <= REPORT_DEPTH)
   else $error("tmq_oe_orders: report credits above the FIFO depth");
 
-  assert property (@(posedge clk) disable iff (!rst_ni) reserve |-> credit_ok)
+  assert property (@(posedge clk) disable iff (!rst_ni) CREDIT_W'(reserve) <= credit_q)
   else $error("tmq_oe_orders: event issued without a report credit");
 
   assert property (@(posedge clk) disable iff (!rst_ni)
