@@ -12,6 +12,8 @@
     longint      handshake;
     longint      offered;
     logic [31:0] value;
+    logic [ 1:0] resp;
+    int          ticket;
     bring_up(1, 4);
     set_control(1'b1, 1'b1);
 
@@ -19,22 +21,27 @@
     u_tx.hold_at(NEW_FRAME_LAST_BEAT);
     send_request(KIND_NEW, 0, 0, 1000, 10, handshake);
     verdict_at_first_beat(0, 1'b1);
-    while (!(tx_valid && tx_last) && waited < 200) begin
+
+    // Start ORDERS_OFF as the beat before the last is taken, so it lands with the last beat's offer
+    while (!(tx_valid && tx_ready && !tx_last && u_tx.beats_taken == NEW_FRAME_LAST_BEAT - 1) &&
+           waited < 200) begin
       step();
       waited++;
     end
+    ticket = u_axi.write_start(session_address(0, SESSION_COMMAND), COMMAND_ORDERS_OFF);
+    step();
     if (!(tx_valid && tx_last)) begin
-      fail("the NEW's last beat was never offered");
+      fail("the NEW's last beat is not offered");
       u_tx.hold_at(-1);
       return;
     end
-    offered = u_tx.current.last_offer_cycle;
     if (tx_abort) fail("the last beat was offered with abort though the pass came before it");
-
-    // Write ORDERS_OFF while the MAC holds the last beat
-    write_expect(session_address(0, SESSION_COMMAND), COMMAND_ORDERS_OFF, RESP_OKAY, "ORDERS_OFF");
-    note($sformatf("last beat offered in cycle %0d, ORDERS_OFF answered in cycle %0d", offered,
-                   cycle));
+    u_axi.write_wait(ticket, resp);
+    if (resp != RESP_OKAY) fail($sformatf("ORDERS_OFF answered %0d", resp));
+    offered = u_tx.current.last_offer_cycle;
+    note($sformatf("last beat first offered in cycle %0d, ORDERS_OFF taken in cycle %0d", offered,
+                   u_axi.write_cycle_of[ticket]));
+    if (u_axi.write_cycle_of[ticket] < offered) fail("ORDERS_OFF was taken before the last beat");
     step(8);
     if (!(tx_valid && tx_last) || tx_abort) fail("the held last beat changed before it was taken");
     u_tx.hold_at(-1);
@@ -44,6 +51,8 @@
     if (!model.live(0)) fail("the NEW of the committed frame is not live");
     read_reg(ADDR_COUNTERS + 12'(4 * (COUNT_REJECTS + REASON_SESSION_DOWN - REASON_MALFORMED)), value);
     if (value != 0) fail($sformatf("%0d SESSION_DOWN rejects, expected none", value));
+    if (model.counters[COUNT_SPEC_COMMITTED] != 1) fail("the NEW's frame was not speculative");
+    check_reg(ADDR_COUNTERS + 12'(4 * COUNT_SPEC_COMMITTED), "SPEC_COMMITTED");
 
     // Later requests find the session off
     u_verdicts.push(make_verdict(2, 1'b1), cycle + 4);
