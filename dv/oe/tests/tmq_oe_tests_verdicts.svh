@@ -116,6 +116,26 @@
   endtask
   `OE_TEST("oe_verdict_mismatch", test_verdict_mismatch)
 
+  // A reject taken a few cycles after its request keeps the count that the request took
+  task automatic test_verdict_fast_reject_count();
+    longint handshake;
+    bring_up(1, 8);
+    set_control(1'b1, 1'b0);
+    for (int delay = 1; delay <= 6; delay++) begin
+      note($sformatf("NEW rejected %0d cycles after its handshake, then a NEW passed", delay));
+      send_request(KIND_NEW, delay, 0, 1000, 10, handshake);
+      u_verdicts.push(make_verdict(2 * delay, 1'b0), handshake + delay);
+      wait_slot(2 * delay);
+      send_request(KIND_NEW, delay, 0, 1000, 10, handshake);
+      u_verdicts.push(make_verdict(2 * delay, 1'b1), handshake + 2);
+      wait_slot(2 * delay);
+      if (!model.live(2 * delay) || model.sides[2*delay].live_count != 1) begin
+        fail($sformatf("instrument %0d bid: not live with count 1 after the second NEW", delay));
+      end
+    end
+  endtask
+  `OE_TEST("oe_verdict_fast_reject_count", test_verdict_fast_reject_count)
+
   // A verdict offered with its request is taken a cycle later at the earliest
   task automatic test_verdict_early();
     longint handshake;
