@@ -164,6 +164,8 @@ module tmq_oe_session_tcp
   free_t                          free_base_d;
   logic           [ WINDOW_W-1:0] window_q;
   logic           [ WINDOW_W-1:0] window_d;
+  free_t                          free_held;
+  free_t                          free_kept;
   logic           [ WINDOW_W-1:0] threshold_q;
   logic                           below_q;
   logic                           below;
@@ -743,10 +745,14 @@ module tmq_oe_session_tcp
       .expire_o (heartbeat_expire)
   );
 
-  // Window: the free receive ring, with the decoder's count of this cycle
+  // Window: the free receive ring, with the decoder's count of this cycle. Both sums are
+  // formed ahead of the kept-bytes decision, which arrives late from the apply stage.
+  assign free_held = free_base_q + free_t'(consumed_i);
+  assign free_kept = rx_free_base + free_t'(consumed_i);
+
   always_comb begin
     free_t free;
-    free = free_base_d + free_t'(consumed_i);
+    free = rx_keep ? free_kept : free_held;
     if (!synchronized(state_d)) begin
       free = free_t'(RX_RING);
     end
