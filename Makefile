@@ -147,7 +147,7 @@ UNIT_RTL_F = $(if $(filter tmq_book_%,$(UNIT)),$(BOOK_RTL_F),$(if $(filter tmq_r
 
 .PHONY: all lint lint-engine lint-book lint-risk lint-oe unit test test-engine test-book test-risk test-oe elab \
   elab-engine elab-book elab-risk elab-oe synth synth-book synth-risk synth-oe coverage coverage-engine coverage-book \
-  coverage-risk formal mutants pnr pnr-unit gl gl-engine gl-book gl-risk clean
+  coverage-risk coverage-oe formal mutants pnr pnr-unit gl gl-engine gl-book gl-risk clean
 
 all: lint test elab
 
@@ -457,7 +457,7 @@ gl-risk:
 # Judge each block on its own, side by side, and run every block's even when another's falls
 # short
 coverage:
-	@$(MAKE) --no-print-directory -k -j 3 --output-sync=line coverage-engine coverage-book coverage-risk
+	@$(MAKE) --no-print-directory -k -j 4 --output-sync=line coverage-engine coverage-book coverage-risk coverage-oe
 
 # Jobs of each coverage build's C++ compile, 0 for one per core. Verilator leaves its compile
 # to the job slots of a calling make when it finds any. The blocks hold those slots while they
@@ -556,6 +556,31 @@ coverage-risk:
 	  verilator_coverage --write-info $(BUILD)/coverage-risk/coverage.info $(BUILD)/coverage-risk/*.dat; \
 	  verilator_coverage --annotate $(BUILD)/coverage-risk/annotated $(BUILD)/coverage-risk/*.dat > /dev/null; \
 	  $(PYTHON) scripts/coverage.py --block risk $(BUILD)/coverage-risk/coverage.info $(BUILD)/coverage-risk/*.dat | tee $(BUILD)/coverage-risk/summary.txt || status=1; \
+	  exit $$status
+
+# The order-entry cover points sit in a module bound into its top, built only here. Its C++ is
+# compiled unoptimized, as the gate's is.
+OE_COVER := dv/oe/tb/tmq_oe_cover.sv
+OE_COVERAGE_BUILD = $(COVERAGE_VERILATOR) --binary --timing --assert --coverage-line --coverage-user --x-assign unique \
+  --x-initial unique --timescale 1ns/1ps -Wno-fatal lint/verilator.vlt --top-module $(OE_TB_TOP) \
+  -f $(OE_RTL_F) -f $(MACROS_F) -f $(OE_TB_F) $(OE_COVER) -o V$(OE_TB_TOP) -j $(COVERAGE_BUILD_JOBS) \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+OE_COVERAGE_ARGS = +verilator+seed+{seed} +verilator+rand+reset+2 \
+  +verilator+coverage+file+$(BUILD)/coverage-oe/{test}_{seed}.dat
+
+coverage-oe:
+	@mkdir -p $(BUILD)/coverage-oe
+	@echo "coverage: build $(OE_TB_TOP) with line and branch coverage"
+	$(OE_COVERAGE_BUILD) --Mdir $(BUILD)/coverage-oe/obj > $(BUILD)/coverage-oe/build.log 2>&1 || \
+	  { tail -n 40 $(BUILD)/coverage-oe/build.log; exit 1; }
+	rm -f $(BUILD)/coverage-oe/*.dat
+	@status=0; \
+	  TMQ_SIM="$(BUILD)/coverage-oe/obj/V$(OE_TB_TOP)" TMQ_SIM_RANDOM_ARGS= TMQ_TEST_DIR=$(BUILD)/coverage-oe/logs \
+	  TMQ_SIM_ARGS="$(OE_COVERAGE_ARGS)" \
+	  $(PYTHON) dv/run_tests.py --list dv/oe/tests.list || status=1; \
+	  verilator_coverage --write-info $(BUILD)/coverage-oe/coverage.info $(BUILD)/coverage-oe/*.dat; \
+	  verilator_coverage --annotate $(BUILD)/coverage-oe/annotated $(BUILD)/coverage-oe/*.dat > /dev/null; \
+	  $(PYTHON) scripts/coverage.py --block oe $(BUILD)/coverage-oe/coverage.info $(BUILD)/coverage-oe/*.dat | tee $(BUILD)/coverage-oe/summary.txt || status=1; \
 	  exit $$status
 
 # The wider proofs take longer than CI allows: FORMAL_TASKS="prove prove_wide cover" runs them

@@ -66,12 +66,50 @@ RISK_BINS = {
     for name in names
 }
 
+# Cases of the order-entry test plan, every bin of its cover module
+OE_CASES = [
+    ("cg_tmq_oe_verdict_timing.cp_timing", "verdict timing", [
+        f"{timing}_{verdict}"
+        for timing in ("early", "before_last_beat", "late")
+        for verdict in ("pass", "reject")]),
+    ("cg_tmq_oe_verdict_meet.cp_meet", "meeting a request", [
+        "with_request", "slot_mismatch"]),
+    ("cg_tmq_oe_speculation.cp_outcome", "speculative frame", [
+        "committed", "reject_abort", "late_abort"]),
+    ("cg_tmq_oe_orders_off.cp_orders_off", "orders-off", [
+        "data_frame_on_wire", "messages_queued", "verdicts_waiting"]),
+    ("cg_tmq_oe_loss.cp_loss", "session loss", [
+        "messages_queued", "verdicts_waiting", "lost_reject"]),
+    ("cg_tmq_oe_ack.cp_ack", "ack", [
+        "accepted", "unknown_order", "exchange_reject", "malformed", "in_flight", "live",
+        "disabled", "session_down", "session_lost"]),
+    ("cg_tmq_oe_fill.cp_sign", "fill", ["positive", "negative"]),
+    ("cg_tmq_oe_drop.cp_reason", "receive drop", [
+        "not_ipv4", "ip_header", "not_tcp", "address", "ip_checksum", "tcp_checksum",
+        "no_session", "mac_error", "length"]),
+    ("cg_tmq_oe_tcp_event.cp_event", "TCP event", [
+        "duplicate_ack", "timeout_retransmit", "fast_retransmit", "syn_retry", "probe",
+        "window_update", "peer_window_opened", "rst_sent", "ack_during_frame"]),
+    ("cg_tmq_oe_tcp_state.cp_state", "TCP state", [
+        "closed", "syn_sent", "established", "fin_wait_1", "fin_wait_2", "closing", "time_wait",
+        "close_wait", "last_ack"]),
+    ("cg_tmq_oe_backpressure.cp_port", "back-pressure", [
+        "ack_stalled", "fill_stalled", "mac_tx_stalled", "mac_tx_last_stalled"]),
+    ("cg_tmq_oe_receive.cp_frames", "receive", ["back_to_back"]),
+]
+OE_BINS = {
+    f"{point}.{name}": f"{case}: {name.replace('_', ' ')}"
+    for point, case, names in OE_CASES
+    for name in names
+}
+
 # Each block is judged on its own RTL files, named by their prefix, and bins. The engine has
 # every file that no other block's prefix names.
 BLOCKS = {
     "engine": {"prefix": None, "bins": ENGINE_BINS},
     "book": {"prefix": "tmq_book_", "bins": BOOK_BINS},
     "risk": {"prefix": "tmq_risk_", "bins": RISK_BINS},
+    "oe": {"prefix": "tmq_oe_", "bins": OE_BINS},
 }
 PREFIXES = [block["prefix"] for block in BLOCKS.values() if block["prefix"]]
 
