@@ -84,3 +84,16 @@ coverage_off -file "*rtl/tmq_config_derive.sv" -lines 308-310
 // the token buckets runs a 16-bit time, whose long idle periods take this path.
 coverage_off -file "*rtl/tmq_decision_tokens.sv" -lines 277-279
 coverage_off -file "*rtl/tmq_decision_tokens.sv" -lines 294
+
+// The order-entry testbench builds the block with four sessions, as many as the register map
+// holds, so every session address names a configured session and every session's interrupt
+// cause is in use
+coverage_off -file "*rtl/tmq_oe_config.sv" -lines 341-342
+coverage_off -file "*rtl/tmq_oe_config.sv" -lines 514
+coverage_off -file "*rtl/tmq_oe_config.sv" -lines 659-660
+
+// The decoder hands the orders unit only the five answer types, each of which has its own arm
+coverage_off -file "*rtl/tmq_oe_orders_pipe.sv" -lines 354-355
+
+// The staging state is reset and only ever loaded with one of its seven states
+coverage_off -file "*rtl/tmq_oe_tx_stage.sv" -lines 207
