@@ -116,7 +116,9 @@ module tmq_oe_props #(
   always @(posedge clk) begin
     if (!rst_ni) begin
       assert (!req_ready_o && !verdict_ready_o && !ack_valid_o && !fill_valid_o && !mac_tx_valid_o)
-      else $error("a port is open during reset");
+      else
+        $error("a port is open during reset: req_ready %b verdict_ready %b ack_valid %b fill_valid %b mac_tx_valid %b",
+               req_ready_o, verdict_ready_o, ack_valid_o, fill_valid_o, mac_tx_valid_o);
     end
   end
 
