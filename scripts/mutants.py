@@ -365,13 +365,16 @@ def run_test(test: str, block: str, copy: Path, handle) -> str:
     except subprocess.TimeoutExpired:
         return "timeout"
     handle.flush()
+
+    # Scan the log line by line, because a fault that floods it with errors can make it huge
+    closed = passed = failed = False
     with open(handle.name, encoding="utf-8", errors="replace") as log:
         log.seek(start)
-        output = log.read()
-    if test.endswith("_tb"):
-        good = re.search(r"unit benches [1-9]\d* passed, 0 failed", output) is not None
-    else:
-        good = "PASSED" in output and "FAILED" not in output
+        for line in log:
+            closed |= re.search(r"unit benches [1-9]\d* passed, 0 failed", line) is not None
+            passed |= "PASSED" in line
+            failed |= "FAILED" in line
+    good = closed if test.endswith("_tb") else passed and not failed
     return "passed" if good and result.returncode == 0 else "failed"
 
 
@@ -417,6 +420,9 @@ def run_one(row: dict, build: Path) -> str:
         if built.returncode:
             return "no build"
         outcome = run_test(row["test"], block_of(row["unit"]), copy, handle)
+
+    # Drop the copy's simulator cache and bench logs, which only repeat mutant.log
+    shutil.rmtree(copy / "build", ignore_errors=True)
     # A wall-clock time-out is no kill; the testbench's own cycle watchdog fails the test instead
     return {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
 
