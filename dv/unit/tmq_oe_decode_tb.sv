@@ -10,6 +10,7 @@ module tmq_oe_decode_tb;
   localparam int unsigned TX_WORDS = CFG.tx_ring_bytes / 8;
   localparam int unsigned TX_W = $clog2(TX_WORDS);
   localparam int unsigned PERIOD = 10;
+  localparam int unsigned WATCHDOG_CYCLES = 1_000_000;
   localparam int unsigned REPORT_LIMIT = 10;
   localparam int unsigned DRAIN_LIMIT = 200000;
   localparam int unsigned SINGLE_LATENCY = 3;
@@ -225,6 +226,12 @@ module tmq_oe_decode_tb;
 
   initial clk = 1'b0;
   always #(PERIOD / 2) clk = !clk;
+
+  // Stop a run that never ends
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "decode: watchdog, no end after %0d cycles", WATCHDOG_CYCLES);
+  end
 
   // Software pops only a word that is there
   assign sw_pop = sw_valid && pop_enable;

@@ -8,6 +8,7 @@ module tmq_oe_sendq_tb;
   localparam int unsigned DEPTH = CFG.queue_depth;
   localparam int unsigned FREE_W = $clog2(DEPTH + 1);
   localparam int unsigned PERIOD = 10;
+  localparam int unsigned WATCHDOG_CYCLES = 1_000_000;
   localparam int unsigned REPORT_LIMIT = 10;
   localparam int unsigned SETTLE = 3 * DEPTH + 16;
   localparam int unsigned VERDICTS_WAITING = 64;
@@ -129,6 +130,12 @@ module tmq_oe_sendq_tb;
 
   initial clk = 1'b0;
   always #(PERIOD / 2) clk = !clk;
+
+  // Stop a run that never ends
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "sendq: watchdog, no end after %0d cycles", WATCHDOG_CYCLES);
+  end
 
   // Model
   message_t queue[SESSIONS][$];

@@ -10,6 +10,7 @@ module tmq_oe_tx_tb;
   localparam int unsigned RING_W = $clog2(RING_WORDS);
   localparam int unsigned STAGE_BYTES = 2048;
   localparam int unsigned PERIOD = 10;
+  localparam int unsigned WATCHDOG_CYCLES = 1_000_000;
   localparam int unsigned REPORT_LIMIT = 20;
   localparam int unsigned QUEUE_LIMIT = 30;
   localparam int unsigned HISTORY = 8;
@@ -130,6 +131,12 @@ module tmq_oe_tx_tb;
 
   initial clk = 1'b0;
   always #(PERIOD / 2) clk = !clk;
+
+  // Stop a run that never ends
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "tx: watchdog, no end after %0d cycles", WATCHDOG_CYCLES);
+  end
 
   // Session model
   logic [31:0] snd_una[SESSIONS];
