@@ -579,6 +579,24 @@ module tmq_oe_session_tb;
     end_case();
   endtask
 
+  // Back off four times, so that a doubling off by one tick adds up past the slack
+  task automatic case_syn_backoff();
+    int unsigned rto;
+    begin_case("syn_backoff");
+    global_cfg.retry_limit = 8'd4;
+    global_cfg.rto_max = TICK_W'(200);
+    issue(1, COMMAND_CONNECT);
+    expect_want_within(1, WANT_SYN, 4, "CONNECT");
+    rto = RTO_INITIAL;
+    for (int retry = 1; retry <= 4; retry++) begin
+      send_segment(1, SEGMENT_SYN, ISS[1], 0, FLAG_SYN, 1'b1);
+      expect_want_between(1, WANT_SYN, ticks(rto - 1) - 8, ticks(rto) + TIMER_SLACK, $sformatf(
+                          "SYN retry %0d after %0d ticks", retry, rto));
+      rto = 2 * rto;
+    end
+    end_case();
+  endtask
+
   task automatic case_syn_sent_rst();
     begin_case("syn_sent_rst");
     issue(0, COMMAND_CONNECT);
@@ -1283,6 +1301,7 @@ module tmq_oe_session_tb;
     cycle  = 0;
     case_handshake();
     case_syn_retry_limit();
+    case_syn_backoff();
     case_syn_sent_rst();
     case_syn_ack_bad_ack();
     case_data_acked();
