@@ -364,6 +364,11 @@ module tmq_oe_config_tb;
     session_status[2].state = TCP_CLOSED;
     check(global_cfg.ip == 32'h0A00_0001, "IP kept after the refusal");
 
+    // Accept an address change whatever the status beyond the session count reads
+    session_status[3].state = TCP_ESTABLISHED;
+    expect_write(ADDR_IP, 32'h0A00_0001, OKAY, "IP with a status beyond the count");
+    session_status[3].state = TCP_CLOSED;
+
     // Refuse a verdict enable change while a request waits
     $display("test: verdict port enable");
     verdict_wait = 1'b1;
