@@ -3489,9 +3489,12 @@ with a CONNECT right after it. Each counterexample and rule of the protocol mode
 of its own: a third duplicate ACK meeting a frame on the wire, an ACK past snd_nxt during a
 resend, an ACK ending mid-word, a resend bounded by the window, acceptance of segments beyond
 rcv_nxt, a receive ring smaller than the MSS, the FIN_WAIT_2 timeout and a commit after
-ORDERS_OFF. All 31 cases pass in the simulator and in Verilator with assertions on. The unit
+ORDERS_OFF. All 32 cases pass in the simulator and in Verilator with assertions on. The unit
 passes both lint tools and the elaboration check for latches, loops and undriven nets on its
-own. It has not been synthesized or timed.
+own. Synthesized alone with four sessions at the slow corner with the project's constraints, it
+has 28,352 cells, 5,085 of them registers, and a worst setup slack of +692 ps against the
+1,739 ps clock before layout. Its worst paths run from the summary and segment-report inputs
+into the compare stage and the retransmission count. It has not been placed and routed.
 
 Order-entry receive
 ~~~~~~~~~~~~~~~~~~~
