@@ -3723,7 +3723,8 @@ Pipeline
 
 A request that passes its checks in E3 writes its message into the send queue in E4, in the
 same cycle as its row, and only when the session it carries is open for orders in that cycle
-and its verdict is not already known as a reject. Otherwise E4 writes the row as E3 read it.
+and its verdict is not already known as a reject. Otherwise E4 writes the row as E3 read it,
+except the side's next count, so the request keeps the count it took.
 A report written in E4 reaches the head of an empty FIFO in cycle 5.
 
 Forwarding

@@ -440,7 +440,12 @@ module tmq_oe_orders_pipe
   assign push = push_pending_q && !verdict_rejected && session_open;
   assign session_down = push_pending_q && !verdict_rejected && !session_open;
   assign commit = !push_pending_q || push;
-  assign final_row = commit ? row_new_q : row_old_q;
+
+  // A request that is not queued still keeps the count it took
+  always_comb begin
+    final_row = commit ? row_new_q : row_old_q;
+    final_row.order[e4_q.side].next_count = row_new_q.order[e4_q.side].next_count;
+  end
 
   assign push_valid_o = push;
   assign push_session_o = e4_q.session;

@@ -522,12 +522,9 @@ module tmq_oe_orders_tb;
       end
     endfunction
 
-    // Undo a request whose message was never queued
-    function automatic void revert(int unsigned slot, expect_t entry);
+    // Take a request whose message was never queued back out of flight; its count stays taken
+    function automatic void revert(int unsigned slot);
       sides[slot].flight = FLIGHT_NONE;
-      if (entry.message.kind != KIND_CANCEL) begin
-        sides[slot].next_count = (sides[slot].next_count + 2 ** COUNT_W - 1) % (2 ** COUNT_W);
-      end
     endfunction
 
     // Compare a report with the oldest one expected for its side
@@ -552,7 +549,7 @@ module tmq_oe_orders_tb;
           if (entry.rid >= 0 && (!verdict_of.exists(entry.rid) || verdict_of[entry.rid] != 1)) begin
             fault($sformatf("SESSION_DOWN for slot %0d left before its verdict", slot));
           end
-          revert(slot, entry);
+          revert(slot);
           void'(expected[slot].pop_front());
         end else begin
           fault($sformatf(
@@ -637,7 +634,7 @@ module tmq_oe_orders_tb;
         for (int i = expected[slot].size() - 1; i >= 0; i--) begin
           if (expected[slot][i].kind == EXPECT_PUSH && expected[slot][i].rejected &&
               cycle > expected[slot][i].taken + LATENCY_LIMIT) begin
-            revert(slot, expected[slot][i]);
+            revert(slot);
             expected[slot].delete(i);
           end
         end
