@@ -84,12 +84,21 @@ OE_ORDERS_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_ram_pkg.sv rtl/tmq_ram_1r1w.sv -f
 # Verilator's gate optimization takes many minutes over the orders bench's model functions,
 # which it inlines at every call, and lint does not need it
 OE_ORDERS_LINT_FLAGS := -fno-gate
+OE_ONLY_SOURCES = $(filter-out $(shell grep -hv '^//' $(RTL_F) $(RISK_RTL_F)),$(shell grep -v '^//' $(OE_RTL_F)))
+OE_CHAIN_TB_TOP := tmq_oe_chain_tb
+OE_CHAIN_SOURCES = -f $(RTL_F) $(RISK_ONLY_SOURCES) $(OE_ONLY_SOURCES) -f $(MACROS_F) dv/model/tmq_model_pkg.sv \
+  dv/tb/tmq_tb_pkg.sv dv/tb/tmq_book_source.sv dv/tb/tmq_axi_master.sv dv/risk/tb/tmq_risk_props.sv \
+  dv/oe/exchange/tmq_oe_exchange_pkg.sv dv/oe/tb/tmq_oe_tb_pkg.sv dv/oe/tb/tmq_oe_verdict_source.sv \
+  dv/oe/tb/tmq_oe_mac_rx_driver.sv dv/oe/tb/tmq_oe_props.sv dv/common/tmq_axi_lite_master.sv \
+  dv/oe/chain/tmq_oe_chain_tb.sv
+OE_CHAIN_LINT := dv/oe/chain/tmq_oe_chain.vlt
 
 # Unit testbenches, each top with its sources; the chain benches run the builder into the engine
 # and the engine through the gate, and the FIFO bench runs the gate's output FIFO at RAM sizes
 UNIT_TOPS := $(RECIP_TB_TOP) $(TOKENS_TB_TOP) $(REPLAY_TB_TOP) $(LEVELS_TB_TOP) $(CHAIN_TB_TOP) \
   $(RISK_CHAIN_TB_TOP) $(RISK_FIFO_TB_TOP) $(OE_CONFIG_TB_TOP) $(OE_DECODE_TB_TOP) $(OE_EXCHANGE_TB_TOP) \
-  $(OE_SENDQ_TB_TOP) $(OE_TX_TB_TOP) $(OE_SESSION_TB_TOP) $(OE_RX_TB_TOP) $(OE_ORDERS_TB_TOP)
+  $(OE_SENDQ_TB_TOP) $(OE_TX_TB_TOP) $(OE_SESSION_TB_TOP) $(OE_RX_TB_TOP) $(OE_ORDERS_TB_TOP) \
+  $(OE_CHAIN_TB_TOP)
 $(RECIP_TB_TOP)_SOURCES := $(RECIP_SOURCES)
 $(TOKENS_TB_TOP)_SOURCES := $(TOKENS_SOURCES)
 $(REPLAY_TB_TOP)_SOURCES := $(REPLAY_SOURCES)
@@ -105,6 +114,7 @@ $(OE_TX_TB_TOP)_SOURCES := $(OE_TX_SOURCES)
 $(OE_SESSION_TB_TOP)_SOURCES := $(OE_SESSION_SOURCES)
 $(OE_RX_TB_TOP)_SOURCES := $(OE_RX_SOURCES)
 $(OE_ORDERS_TB_TOP)_SOURCES := $(OE_ORDERS_SOURCES)
+$(OE_CHAIN_TB_TOP)_SOURCES = $(OE_CHAIN_SOURCES)
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -253,7 +263,10 @@ lint-oe:
 	@echo "lint: $(OE_TB_TOP)"
 	$(VERILATOR_LINT) --top-module $(OE_TB_TOP) -f $(OE_RTL_F) -f $(MACROS_F) -f $(OE_TB_F)
 	$(SLANG_LINT) --top $(OE_TB_TOP) -f $(OE_RTL_F) -f $(MACROS_F) -f $(OE_TB_F)
-	@echo "lint: 17 order-entry builds clean"
+	@echo "lint: $(OE_CHAIN_TB_TOP)"
+	$(VERILATOR_LINT) $(OE_CHAIN_LINT) --top-module $(OE_CHAIN_TB_TOP) $(OE_CHAIN_SOURCES)
+	$(SLANG_LINT) --top $(OE_CHAIN_TB_TOP) $(OE_CHAIN_SOURCES)
+	@echo "lint: 18 order-entry builds clean"
 
 # Run one unit testbench and add its closing line to the running sums. A bench that exits with
 # an error or prints no closing line counts one failure more.
