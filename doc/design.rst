@@ -3887,3 +3887,64 @@ back-pressure on the ack and fill ports. With verdicts on, the default build tak
 in 256 cycles. ``make unit`` runs it, and ``make lint-oe`` lints the unit and the testbench. The
 unit passes the elaboration check for latches, loops and undriven nets on its own. It has not
 been synthesized or timed on its own, and it has no formal proof yet.
+
+Chain bench
+~~~~~~~~~~~
+
+The chain bench (``tmq_oe_chain_tb``) runs the quote engine, the risk gate and this block
+together on 8 instruments spread over two sessions, with the exchange model answering through
+its network. The engine's request stream is split to the gate and to this block, and the
+engine's ready is held until both have taken the beat. The gate's forwarded requests and its
+rejects become this block's verdicts, in request order, each after a delay of 0 to 4 cycles
+(most of them) or 8 to 30 cycles, so that some verdicts meet their speculative frame and
+others are late. Acks and fills of this block go to the engine and to the gate's inputs, and a
+transfer completes only when both sides have taken it. The gate's rejects join this block's
+acks in one queue to the engine, and each reject is released only after this block has taken
+its reject verdict, because the engine may otherwise ask again while the side still counts as
+in flight here. The gate's own ack and fill outputs must repeat this block's acks and fills in
+order, and the bench checks that.
+
+All three blocks are configured through their AXI ports: the engine and the gate as in the
+engine-to-gate chain bench, and this block with its addresses, two connected sessions with
+ORDERS_ON, the instrument table, and the verdict port and speculation on. The bench then runs
+three phases. Plain quoting must commit NEWs and REPLACEs at the exchange. A long limit of 50 on
+one instrument must keep every bid quote of it from the exchange while the gate rejects it as
+LONG. A nearly empty rate bucket under a burst must give RATE rejects. After each phase the
+bench reads SPEC_COMMITTED, SPEC_REJECTED and SPEC_LATE. At the end it checks that every
+request got one answer, that the engine never had two requests of one side in flight, that the
+exchange's committed orders are the gate's forwarded requests of their session in order, and
+that this block rejected nothing itself. ``make unit`` runs it with the network faults off. Add
+``+faults`` to the simulator's command line for the run with faults on, ``+seed=N`` for another
+seed, and ``+reject_hold=N`` to delay each released reject by N cycles.
+
+.. list-table:: Chain bench results, seed 1
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Figure
+     - Faults off
+     - Faults on
+   * - Requests, forwarded, gate rejects
+     - 402, 137, 265
+     - 353, 91, 262
+   * - LONG and RATE rejects
+     - 59 and 198
+     - 58 and 203
+   * - Speculative frames committed, rejected, late
+     - 23, 42, 47
+     - 12, 43, 48
+   * - NEWs and REPLACEs committed at the exchange
+     - 23 and 111
+     - 16 and 73
+   * - IN_FLIGHT rejects of this block
+     - 22
+     - 16
+   * - Result
+     - 3 passed, 1 failed
+     - 2 passed, 2 failed
+
+The bench fails today because this block answers IN_FLIGHT to a request that arrives 2 to 7
+cycles after the reject verdict of the side's previous request. With ``+reject_hold=10`` the
+same runs pass. The gate's property checker then also reports errors, because the gate's
+chapter expects zero in bits 7:0 of this block's acks and an IN_FLIGHT reject carries 34 there.
+Each run takes under 20 seconds of wall time, the build included.
