@@ -2567,7 +2567,9 @@ an ack record filled as follows.
      - reason
      - Reason code, 1 to 13 (`Checks and reasons`_)
 
-Order entry's acks carry 0 in bits 7:0, so a nonzero value there marks a reject of the gate.
+Order entry's acks carry 0 in bits 7:0, or a code of order entry's own outside 1 to 13 (the
+order-entry engine's rejects carry 33 to 38 and 128 to 255), so a value from 1 to 13 there marks a
+reject of the gate.
 The quote engine ignores the field and takes the reject as a reject (other). Every request gets
 exactly one answer, its own reject or order entry's ack of the forwarded request, except that a
 reset of the gate loses the answers of requests inside it.
@@ -3892,7 +3894,10 @@ of `Order-entry reasons`_ or an unknown-order ack) is held. It leaves in its pla
 order once the verdict passes, and it is dropped if the verdict rejects.
 
 A request whose verdict rejects before its message is sent takes its side back out of flight,
-and its message is removed from the queue unsent. The count that the request took stays taken,
+and its message is removed from the queue unsent. Every request taken after the reject
+verdict's handshake finds the side out of flight, even while the removal of the message is
+still under way, so a source that hears of the reject from the verdict's source can send the
+side's next request at once. The count that the request took stays taken,
 whenever the reject arrives, so the next new or replace of the side uses the count after it. A new
 or replace that fails only the session check at its queue takes its count too, so the count does
 not depend on whether ORDERS_OFF or the session's end found the request queued or still on its

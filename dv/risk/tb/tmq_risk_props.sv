@@ -130,8 +130,9 @@ module tmq_risk_props
   assign fill_take  = fill_valid_i && fill_ready_o;
   assign forward    = req_valid_o && req_ready_i;
   assign ack_leave  = ack_valid_o && ack_ready_i;
-  assign reject     = ack_leave && ack_o.reserved_low != '0;
-  assign passed_ack = ack_leave && ack_o.reserved_low == '0;
+  // Order entry's own rejects carry codes above the gate's, so only 1 to 13 marks a gate reject
+  assign reject     = ack_leave && ack_o.reserved_low != '0 && ack_o.reserved_low <= 8'(REASONS);
+  assign passed_ack = ack_leave && !reject;
   assign fill_leave = fill_valid_o && fill_ready_i;
   assign write_take = s_axi_awvalid && s_axi_awready && s_axi_wvalid && s_axi_wready;
 
