@@ -3043,7 +3043,7 @@ the choice.
    * - ``ring_write_o``, ``ring_write_session_o``, ``ring_write_address_o``,
        ``ring_write_data_o``
      - out
-     - New-data words into the transmit ring, one as each leaves
+     - New-data words into the transmit ring, each one cycle after it leaves
    * - ``ring_read_o``, ``ring_read_session_o``, ``ring_read_address_o``, ``ring_read_data_i``
      - out, out, out, in
      - Ring reads for the staging buffer, data one cycle after the read
@@ -3172,8 +3172,8 @@ so valid never drops inside a frame.
 
 A frame without payload has 8 beats and is padded to 60 bytes. A frame with n payload words has
 7 + n beats and 54 + 8n bytes. A new-data word is written into the ring at word
-((seq - ISS - 1) mod ``tx_ring_bytes``) / 8 + k of the session in the cycle it is taken for its
-beat, so an aborted frame's words are written too and are overwritten by the next.
+((seq - ISS - 1) mod ``tx_ring_bytes``) / 8 + k of the session in the cycle after it is taken for
+its beat, so an aborted frame's words are written too and are overwritten by the next.
 
 Checksums
 ^^^^^^^^^
@@ -3224,8 +3224,10 @@ Retransmission staging
 Whenever the staging buffer is free, the unit stages the next session (round robin) that wants
 a resend. It captures ``snd_nxt``, ``retransmit_limit`` and ``mss``, sizes the segment as the
 smallest of the two limits and ``STAGE_BYTES`` in whole words, then reads the words from the
-ring one a cycle into the buffer while summing them. The segment is offered once its sum is
-folded, about as many cycles as it has words plus seven, and only while the session still wants
+ring one a cycle into the buffer while summing them. The ring read address and session leave
+from flops, one cycle after the address is formed, because the address adder cannot also drive
+the address pins of every ring macro within the period. The segment is offered once its sum is
+folded, about as many cycles as it has words plus eight, and only while the session still wants
 a resend from the same ``snd_nxt`` with a limit that the segment fits. A stale segment is
 dropped and staged again. While its frame is on the wire, a reader keeps up to four words ahead
 of the beats.

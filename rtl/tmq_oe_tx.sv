@@ -106,6 +106,10 @@ module tmq_oe_tx
   logic                                          spec_count_q;
   logic           [   RING_W-1:0]                ring_base_q;
   logic           [   RING_W-1:0]                word_index_q;
+  logic                                          ring_write_q;
+  logic           [SESSION_W-1:0]                ring_write_session_q;
+  logic           [   RING_W-1:0]                ring_write_address_q;
+  logic           [   WORD_W-1:0]                ring_write_data_q;
 
   // Length, flags and the segment start report once the batch is known
   logic                                          length_valid;
@@ -331,11 +335,28 @@ module tmq_oe_tx
   assign word = data_q ? tx_word_i : stage_word;
   assign tx_word_ready_o = word_take && data_q;
 
-  // New-data words go into the ring as their beats leave
-  assign ring_write_o = word_take && data_q;
-  assign ring_write_session_o = session_q;
-  assign ring_write_address_o = ring_base_q + word_index_q;
-  assign ring_write_data_o = tx_word_i;
+  // Write new-data words into the ring one cycle after their beats take them. The write leaves
+  // from flops, because the address adder would otherwise drive every ring macro's address pins.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_write_q <= 1'b0;
+    end else begin
+      ring_write_q <= word_take && data_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_take && data_q) begin
+      ring_write_session_q <= session_q;
+      ring_write_address_q <= ring_base_q + word_index_q;
+      ring_write_data_q <= tx_word_i;
+    end
+  end
+
+  assign ring_write_o = ring_write_q;
+  assign ring_write_session_o = ring_write_session_q;
+  assign ring_write_address_o = ring_write_address_q;
+  assign ring_write_data_o = ring_write_data_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -92,6 +92,9 @@ module tmq_oe_tx_stage
 
   // Fill pipeline: ring read, word sum, accumulate
   logic                                          fill_read;
+  logic                                          read_issue_q;
+  logic                 [          RING_W-1:0]   read_address_q;
+  logic                 [         STAGE_W-1:0]   issue_index_q;
   logic                                          read_valid_q;
   logic                 [         STAGE_W-1:0]   read_index_q;
   logic                                          sum_valid_q;
@@ -185,7 +188,7 @@ module tmq_oe_tx_stage
           end
         end
         STAGE_SETTLE: begin
-          if (!read_valid_q && !sum_valid_q) begin
+          if (!read_issue_q && !read_valid_q && !sum_valid_q) begin
             settle_q <= settle_q + 2'd1;
             if (settle_q == 2'd1) begin
               state_q <= STAGE_VALID;
@@ -225,25 +228,32 @@ module tmq_oe_tx_stage
     end
   end
 
-  // Read the segment's words from the ring, one a cycle
+  // Read the segment's words from the ring, one a cycle. The read leaves from flops, because
+  // the address adder would otherwise drive every ring macro's address pins.
   assign fill_read = state_q == STAGE_FILL;
-  assign ring_read_o = fill_read;
+  assign ring_read_o = read_issue_q;
   assign ring_read_session_o = session_q;
-  assign ring_read_address_o = address_q + RING_W'(issued_q);
+  assign ring_read_address_o = read_address_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
+      read_issue_q <= 1'b0;
       read_valid_q <= 1'b0;
       sum_valid_q  <= 1'b0;
     end else begin
-      read_valid_q <= fill_read;
+      read_issue_q <= fill_read;
+      read_valid_q <= read_issue_q;
       sum_valid_q  <= read_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (fill_read) begin
-      read_index_q <= STAGE_W'(issued_q);
+      read_address_q <= address_q + RING_W'(issued_q);
+      issue_index_q  <= STAGE_W'(issued_q);
+    end
+    if (read_issue_q) begin
+      read_index_q <= issue_index_q;
     end
     if (read_valid_q) begin
       sum_word_q <= word_sum(ring_read_data_i);
@@ -260,7 +270,7 @@ module tmq_oe_tx_stage
       (SUM_W + 1)'(accumulator_q[ACC_W-1:SUM_W]);
 
   always_ff @(posedge clk) begin
-    if (state_q == STAGE_SETTLE && !read_valid_q && !sum_valid_q) begin
+    if (state_q == STAGE_SETTLE && !read_issue_q && !read_valid_q && !sum_valid_q) begin
       if (settle_q == 2'd0) begin
         sum_q   <= fold[SUM_W-1:0];
         carry_q <= fold[SUM_W];
