@@ -3235,7 +3235,9 @@ of the beats.
 Counters
 ^^^^^^^^
 
-The unit steps these counters in the cycle the last beat is taken.
+The unit steps these counters in the cycle the last beat is taken, except HEARTBEATS_OUT and
+SW_OUT, which step one cycle later because the payload words are registered before their
+message headers are read.
 
 .. list-table:: Counter steps of the transmit unit
    :header-rows: 1

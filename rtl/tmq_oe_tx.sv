@@ -147,6 +147,9 @@ module tmq_oe_tx
   logic                                          abort;
 
   // Messages in the batch, for the heartbeat and software counts
+  logic                                          count_word_valid_q;
+  logic           [           23:3]              count_word_q;
+  logic                                          count_commit_q;
   logic           [MSG_WORDS_W-1:0]              message_left_q;
   logic           [COUNT_STEP_W-1:0]             heartbeats_q;
   logic           [COUNT_STEP_W-1:0]             software_q;
@@ -361,23 +364,47 @@ module tmq_oe_tx
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       word_index_q <= '0;
+    end else if (choose) begin
+      word_index_q <= '0;
+    end else if (word_take && data_q) begin
+      word_index_q <= word_index_q + RING_W'(1);
+    end
+  end
+
+  // Count heartbeats and software messages by the header of each message. The words are
+  // registered first to keep the send queue's word multiplexer off this logic, so the two
+  // counts step one cycle after the frame's last beat.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_word_valid_q <= 1'b0;
+      count_commit_q <= 1'b0;
+    end else begin
+      count_word_valid_q <= word_take && data_q;
+      count_commit_q <= frame_end && batch_q && !abort;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_take && data_q) begin
+      count_word_q <= tx_word_i[23:3];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
       message_left_q <= '0;
       heartbeats_q <= '0;
       software_q <= '0;
     end else if (choose) begin
-      word_index_q <= '0;
       message_left_q <= '0;
       heartbeats_q <= '0;
       software_q <= '0;
-    end else if (word_take && data_q) begin
-      word_index_q <= word_index_q + RING_W'(1);
-
-      // Count heartbeats and software messages by the header of each message
+    end else if (count_word_valid_q) begin
       if (message_left_q == '0) begin
         logic [7:0] message_type;
         logic [MSG_WORDS_W-1:0] message_words;
-        message_type = tx_word_i[23:16];
-        message_words = tx_word_i[15:3];
+        message_type = count_word_q[23:16];
+        message_words = count_word_q[15:3];
         message_left_q <= message_words == '0 ? '0 : message_words - MSG_WORDS_W'(1);
         if (message_type == MSG_HEARTBEAT) begin
           heartbeats_q <= heartbeats_q + COUNT_STEP_W'(1);
@@ -500,10 +527,10 @@ module tmq_oe_tx
         count_step_o[COUNT_SPEC_LATE] = COUNT_STEP_W'(abort && verdict_last == VERDICT_WAIT &&
                                                       !request_last);
       end
-      if (batch_q && !abort) begin
-        count_step_o[COUNT_HEARTBEATS_OUT] = heartbeats_q;
-        count_step_o[COUNT_SW_OUT] = software_q;
-      end
+    end
+    if (count_commit_q) begin
+      count_step_o[COUNT_HEARTBEATS_OUT] = heartbeats_q;
+      count_step_o[COUNT_SW_OUT] = software_q;
     end
   end
 
