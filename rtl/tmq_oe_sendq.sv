@@ -170,6 +170,7 @@ module tmq_oe_sendq
   logic [FREE_W-1:0] frame_entries_q;
   logic frame_spec_q;
   logic frame_unknown_q;
+  logic [SESSIONS-1:0][VSEQ_W-1:0] walk_vseq;
   index_t frame_last_q;
   logic frame_opened_q;
   logic lock;
@@ -699,7 +700,6 @@ module tmq_oe_sendq
       frame_session_q <= '0;
       frame_entries_q <= '0;
       frame_spec_q <= 1'b0;
-      frame_unknown_q <= 1'b0;
       frame_last_q <= '0;
     end else begin
       frame_opened_q <= lock;
@@ -709,10 +709,6 @@ module tmq_oe_sendq
         frame_entries_q <= lock_entries;
         frame_spec_q <= tx_query_i.speculative;
         frame_last_q <= lock_last;
-
-        // A speculative message stays unknown past the query unless its verdict arrives with it
-        frame_unknown_q <= tx_query_i.speculative &&
-            !(verdict_i.valid && vseq_q[tx_query_i.session][lock_last] == verdict_i.vseq);
       end else if (end_frame) begin
         frame_active_q <= 1'b0;
       end
@@ -725,6 +721,23 @@ module tmq_oe_sendq
     if (verdict_i.valid && tx_frame_verdict_o == VERDICT_WAIT &&
         vseq_q[frame_session_q][frame_last_q] == verdict_i.vseq) begin
       tx_frame_verdict_o = verdict_i.pass ? VERDICT_PASS : VERDICT_REJECT;
+    end
+  end
+
+  // A speculative message stays unknown past the query unless its verdict arrives with it. Every
+  // query writes the flag, which matters only once its answer opens a frame.
+  always_comb begin
+    for (int s = 0; s < SESSIONS; s++) begin
+      walk_vseq[s] = vseq_q[s][firm_q[s]];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_unknown_q <= 1'b0;
+    end else if (tx_query_i.valid) begin
+      frame_unknown_q <= tx_query_i.speculative &&
+          !(verdict_i.valid && walk_vseq[tx_query_i.session] == verdict_i.vseq);
     end
   end
 
