@@ -136,6 +136,35 @@
   endtask
   `OE_TEST("oe_verdict_fast_reject_count", test_verdict_fast_reject_count)
 
+  // A request sent right after a reject verdict finds its side out of flight
+  task automatic test_verdict_reject_then_next();
+    longint handshake;
+    int     first;
+    int     second;
+    bring_up(1, 8);
+    set_control(1'b1, 1'b0);
+    one_per_side = 1'b0;
+    for (int gap = 1; gap <= 4; gap++) begin
+      send_request(KIND_NEW, gap, 1, 1000, 10, handshake);
+      first = int'(model.requests.size()) - 1;
+      u_verdicts.push(make_verdict(2 * gap + 1, 1'b0), handshake + 2);
+      push_request(KIND_NEW, gap, 1, 1000, 10, gap);
+      u_verdicts.push(make_verdict(2 * gap + 1, 1'b1), handshake + 12);
+      u_source.drain();
+      second = int'(model.requests.size()) - 1;
+      note($sformatf("NEW rejected in cycle %0d, the side's next NEW taken in cycle %0d",
+                     model.requests[first].verdict_cycle, model.requests[second].cycle));
+      if (model.requests[second].cycle <= model.requests[first].verdict_cycle) begin
+        fail($sformatf("the second NEW was taken in cycle %0d, not after the reject in cycle %0d",
+                       model.requests[second].cycle, model.requests[first].verdict_cycle));
+      end
+      wait_slot(2 * gap + 1);
+      if (!model.live(2 * gap + 1)) fail($sformatf("instrument %0d ask: the second NEW is not live", gap));
+    end
+    one_per_side = 1'b1;
+  endtask
+  `OE_TEST("oe_verdict_reject_then_next", test_verdict_reject_then_next)
+
   // A verdict offered with its request is taken a cycle later at the earliest
   task automatic test_verdict_early();
     longint handshake;
