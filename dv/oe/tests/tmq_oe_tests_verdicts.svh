@@ -124,7 +124,7 @@
     for (int delay = 1; delay <= 6; delay++) begin
       note($sformatf("NEW rejected %0d cycles after its handshake, then a NEW passed", delay));
       send_request(KIND_NEW, delay, 0, 1000, 10, handshake);
-      u_verdicts.push(make_verdict(2 * delay, 1'b0), handshake + delay);
+      u_verdicts.push(make_verdict(2 * delay, 1'b0), handshake + longint'(delay));
       wait_slot(2 * delay);
       send_request(KIND_NEW, delay, 0, 1000, 10, handshake);
       u_verdicts.push(make_verdict(2 * delay, 1'b1), handshake + 2);
