@@ -2390,6 +2390,11 @@ instrument that only commits load.
 Order-entry engine
 ------------------
 
+The top (``tmq_oe_top``) joins the eight units below and synchronizes the reset with
+``tmq_reset_sync``. It gates the request and verdict readies and the ack, fill and transmit
+valids with the synchronized reset, because at power-up with the reset already low there is no
+clock edge to clear the port flops in simulation.
+
 Order-entry configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

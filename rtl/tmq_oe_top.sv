@@ -74,6 +74,13 @@ module tmq_oe_top
   logic                                           rst_sync_n;
   logic                                           init_done;
 
+  // Port handshakes before the reset gate
+  logic                                           req_ready;
+  logic                                           verdict_ready;
+  logic                                           ack_valid;
+  logic                                           fill_valid;
+  logic                                           mac_tx_valid;
+
   // Configuration
   global_cfg_t                                    global_cfg;
   session_cfg_t     [MAX_SESSIONS-1:0]            session_cfg;
@@ -186,6 +193,14 @@ module tmq_oe_top
       .rst_no(rst_sync_n)
   );
 
+  // Close the ports while the synchronized reset is low. The units' flops clear on its falling
+  // edge, and a simulation that starts with it already low sees no edge until the first clock.
+  assign req_ready_o = req_ready && rst_sync_n;
+  assign verdict_ready_o = verdict_ready && rst_sync_n;
+  assign ack_valid_o = ack_valid && rst_sync_n;
+  assign fill_valid_o = fill_valid && rst_sync_n;
+  assign mac_tx_valid_o = mac_tx_valid && rst_sync_n;
+
   tmq_oe_orders #(
       .CFG      (CFG),
       .req_t    (req_t),
@@ -196,15 +211,15 @@ module tmq_oe_top
       .clk                 (clk),
       .rst_ni              (rst_sync_n),
       .req_valid_i         (req_valid_i),
-      .req_ready_o         (req_ready_o),
+      .req_ready_o         (req_ready),
       .req_i               (req_i),
       .verdict_valid_i     (verdict_valid_i),
-      .verdict_ready_o     (verdict_ready_o),
+      .verdict_ready_o     (verdict_ready),
       .verdict_i           (verdict_i),
-      .ack_valid_o         (ack_valid_o),
+      .ack_valid_o         (ack_valid),
       .ack_ready_i         (ack_ready_i),
       .ack_o               (ack_o),
-      .fill_valid_o        (fill_valid_o),
+      .fill_valid_o        (fill_valid),
       .fill_ready_i        (fill_ready_i),
       .fill_o              (fill_o),
       .verdict_enable_i    (global_cfg.verdict_enable),
@@ -304,7 +319,7 @@ module tmq_oe_top
       .ring_read_session_o (tx_ring_read_session),
       .ring_read_address_o (tx_ring_read_address),
       .ring_read_data_i    (tx_ring_read_data),
-      .mac_tx_valid_o      (mac_tx_valid_o),
+      .mac_tx_valid_o      (mac_tx_valid),
       .mac_tx_ready_i      (mac_tx_ready_i),
       .mac_tx_data_o       (mac_tx_data_o),
       .mac_tx_keep_o       (mac_tx_keep_o),
