@@ -737,7 +737,12 @@ package tmq_oe_model_pkg;
         last_reason = 0;
         return;
       end
+      // A new or replace that fails only the session check still takes its count
       if (!session_open(requests[id].session)) begin
+        if (entry.kind != KIND_CANCEL) begin
+          side.next_count = (side.next_count + 1) % (1 << 21);
+          sides[entry.slot] = side;
+        end
         reject(id, REASON_SESSION_DOWN, wait_verdict, cycle);
         return;
       end
