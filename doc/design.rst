@@ -3760,6 +3760,17 @@ taken before its E4 cycle and as VERDICT_WAIT otherwise. A broadcast therefore n
 the message written in the same cycle, and the send queue applies it only to messages already
 queued.
 
+A reject of a message that is already queued frees its side at once, although the flight in the
+table ends only when the message's removal passes the pipeline. For each vseq the unit notes
+whether its message was queued before its verdict, with the flight kind and count it set. The
+reject then places the side's slot, kind and count in a freed set of eight entries, replacing an
+older entry of the same slot, and the entry leaves when the message's removal is taken. A request
+looks its slot up in the set in E1, and in E3 a flight that equals the entry's kind and count
+does not make it IN_FLIGHT. The removal later clears the flight only when kind and count still
+match, so it leaves the new request's flight alone. A reject taken before the request's E4 needs
+no entry, since the request then writes no flight. The verdict port is not ready while the set is
+full.
+
 An answer that the unit makes itself for a request whose verdict is unknown in E4 (an
 immediate reject, the unknown-order ack, SESSION_DOWN) is written into the FIFO held with its
 vseq. The broadcast releases a held entry on a pass and marks it dropped on a reject. The head

@@ -70,6 +70,7 @@ module tmq_oe_orders
   localparam int unsigned VERDICT_DEPTH = CFG.verdict_depth;
   localparam int unsigned CREDIT_W = $clog2(REPORT_DEPTH + 1);
   localparam int unsigned CLAIM_W = 3;
+  localparam int unsigned FREED = 8;
   localparam int unsigned VINDEX_W = VERDICT_DEPTH > 1 ? $clog2(VERDICT_DEPTH) : 1;
   localparam int unsigned INDEX_W = INSTRUMENTS > 1 ? $clog2(INSTRUMENTS) : 1;
   localparam int unsigned REPORT_W = $bits(ack_t) > $bits(fill_t) ? $bits(ack_t) : $bits(fill_t);
@@ -124,6 +125,23 @@ module tmq_oe_orders
   verdict_event_t                                     verdict_take_event;
   verdict_event_t                                     verdict_event_q;
   logic                                               mismatch_q;
+
+  // Messages queued before their verdict, by vseq, and the sides their reject freed
+  logic              [VERDICT_DEPTH-1:0]              queued_q;
+  flight_e                                            queued_flight_q          [VERDICT_DEPTH];
+  logic              [      COUNT_W-1:0]              queued_count_q           [VERDICT_DEPTH];
+  logic                                               push_wait;
+  logic                                               freed_insert;
+  flight_e                                            freed_flight;
+  logic              [      COUNT_W-1:0]              freed_count;
+  logic              [        FREED-1:0]              freed_valid_q;
+  logic              [        FREED-1:0][ SLOT_W-1:0] freed_slot_q;
+  flight_e           [        FREED-1:0]              freed_flight_q;
+  logic              [        FREED-1:0][COUNT_W-1:0] freed_count_q;
+  logic              [        FREED-1:0][ VSEQ_W-1:0] freed_vseq_q;
+  logic              [        FREED-1:0]              freed_clear;
+  logic              [        FREED-1:0]              freed_pick;
+  logic                                               freed_full;
 
   // Report credits
   logic              [     CREDIT_W-1:0]              credit_q;
@@ -354,7 +372,7 @@ module tmq_oe_orders
   end
 
   // Take verdicts in request order and check each against its request's slot
-  assign verdict_ready_o = init_done && waiting != '0;
+  assign verdict_ready_o = init_done && waiting != '0 && !freed_full;
   assign verdict_take = verdict_valid_i && verdict_ready_o;
   assign verdict_match = verdict_i.slot == waiting_slot_q[VINDEX_W'(vseq_head_q)];
 
@@ -391,6 +409,101 @@ module tmq_oe_orders
   end
 
   assign verdict_event_o = verdict_event_q;
+
+  // Note each message queued before its verdict, with the flight it set
+  assign push_wait = push_valid_o && push_msg_o.verdict == VERDICT_WAIT;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      if (req_take && verdict_enable_i) begin
+        queued_q[VINDEX_W'(vseq_next_q)] <= 1'b0;
+      end
+      if (removal_take && removal_i.message.verdict == VERDICT_WAIT) begin
+        queued_q[VINDEX_W'(removal_i.message.vseq)] <= 1'b0;
+      end
+      if (push_wait) begin
+        queued_q[VINDEX_W'(push_msg_o.vseq)] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_wait) begin
+      queued_flight_q[VINDEX_W'(push_msg_o.vseq)] <=
+          push_msg_o.kind == KIND_NEW ? FLIGHT_NEW :
+          push_msg_o.kind == KIND_REPLACE ? FLIGHT_REPLACE : FLIGHT_CANCEL;
+      queued_count_q[VINDEX_W'(push_msg_o.vseq)] <= push_msg_o.token.count;
+    end
+  end
+
+  // A reject of a queued message frees its side at once: keep the side's flight in the freed set
+  // until the message's removal passes the pipeline. A side's newer entry replaces its older one.
+  always_comb begin
+    freed_insert = 1'b0;
+    freed_flight = queued_flight_q[VINDEX_W'(vseq_head_q)];
+    freed_count  = queued_count_q[VINDEX_W'(vseq_head_q)];
+    if (push_wait && push_msg_o.vseq == vseq_head_q) begin
+      freed_flight = push_msg_o.kind == KIND_NEW ? FLIGHT_NEW :
+          push_msg_o.kind == KIND_REPLACE ? FLIGHT_REPLACE : FLIGHT_CANCEL;
+      freed_count = push_msg_o.token.count;
+    end
+    // A message removed before its reject needs no entry, since no removal will clear it
+    if (verdict_take && !verdict_take_event.pass &&
+        !(removal_take && removal_i.message.verdict == VERDICT_WAIT &&
+          removal_i.message.vseq == vseq_head_q)) begin
+      freed_insert = queued_q[VINDEX_W'(vseq_head_q)] ||
+          (push_wait && push_msg_o.vseq == vseq_head_q);
+    end
+  end
+
+  always_comb begin
+    freed_full  = &freed_valid_q;
+    freed_pick  = '0;
+    freed_clear = '0;
+    for (int k = FREED - 1; k >= 0; k--) begin
+      if (!freed_valid_q[k]) begin
+        freed_pick = '0;
+        freed_pick[k] = 1'b1;
+      end
+    end
+    for (int k = 0; k < FREED; k++) begin
+      if (freed_valid_q[k] && freed_slot_q[k] == waiting_slot_q[VINDEX_W'(vseq_head_q)]) begin
+        freed_pick = '0;
+        freed_pick[k] = 1'b1;
+      end
+      freed_clear[k] = removal_take && freed_valid_q[k] &&
+          freed_slot_q[k] == removal_i.message.slot &&
+          freed_vseq_q[k] == removal_i.message.vseq &&
+          freed_count_q[k] == removal_i.message.token.count;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_valid_q <= '0;
+    end else begin
+      for (int k = 0; k < FREED; k++) begin
+        if (freed_insert && freed_pick[k]) begin
+          freed_valid_q[k] <= 1'b1;
+        end else if (freed_clear[k]) begin
+          freed_valid_q[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < FREED; k++) begin
+      if (freed_insert && freed_pick[k]) begin
+        freed_slot_q[k]   <= waiting_slot_q[VINDEX_W'(vseq_head_q)];
+        freed_flight_q[k] <= freed_flight;
+        freed_count_q[k]  <= freed_count;
+        freed_vseq_q[k]   <= vseq_head_q;
+      end
+    end
+  end
   assign verdict_wait_o  = waiting != '0 || (req_take && verdict_enable_i);
 
   // Walk the instruments of a lost session, skipping those on other sessions
@@ -485,6 +598,10 @@ module tmq_oe_orders
       .rst_ni              (rst_ni),
       .event_i             (event_d),
       .verdict_i           (verdict_take_event),
+      .freed_valid_i       (freed_valid_q),
+      .freed_slot_i        (freed_slot_q),
+      .freed_flight_i      (freed_flight_q),
+      .freed_count_i       (freed_count_q),
       .orders_open_i       (open_padded),
       .init_done_o         (init_done),
       .write_busy_o        (write_busy),

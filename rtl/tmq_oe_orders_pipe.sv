@@ -7,6 +7,7 @@ module tmq_oe_orders_pipe
     parameter type ack_t = tmq_oe_pkg::ack_t,
     parameter type fill_t = tmq_oe_pkg::fill_t,
     localparam int unsigned CLAIM_W = 3,
+    localparam int unsigned FREED = 8,
     localparam int unsigned REPORT_W = $bits(ack_t) > $bits(fill_t) ? $bits(ack_t) : $bits(fill_t)
 ) (
     input logic clk,
@@ -17,6 +18,12 @@ module tmq_oe_orders_pipe
 
     input orders_event_t                     event_i,
     input verdict_event_t                    verdict_i,
+
+    // Sides whose request was rejected by its verdict after its message was queued
+    input logic    [FREED-1:0]              freed_valid_i,
+    input logic    [FREED-1:0][ SLOT_W-1:0] freed_slot_i,
+    input flight_e [FREED-1:0]              freed_flight_i,
+    input logic    [FREED-1:0][COUNT_W-1:0] freed_count_i,
     input logic           [MAX_SESSIONS-1:0] orders_open_i,
 
     output logic                                 init_done_o,
@@ -59,6 +66,16 @@ module tmq_oe_orders_pipe
   orders_event_t                e1_q;
   orders_event_t                e2_q;
   orders_event_t                e3_q;
+
+  // Freed flight of the event's side, looked up in E1
+  logic                         freed_e2_q;
+  flight_e                      freed_flight_e2_q;
+  logic          [ COUNT_W-1:0] freed_count_e2_q;
+  logic                         freed_e3_q;
+  flight_e                      freed_flight_e3_q;
+  logic          [ COUNT_W-1:0] freed_count_e3_q;
+  logic                         side_busy;
+  logic                         freed_used_q;
   orders_event_t                e4_q;
   orders_event_t [  STAGES-1:0] stage;
 
@@ -226,6 +243,40 @@ module tmq_oe_orders_pipe
     end
   end
 
+  // Look up the side in the freed set in E1 and carry the result to E3. A side has one entry at
+  // most, and the entry is read before any later removal can clear it.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_e2_q <= 1'b0;
+      freed_e3_q <= 1'b0;
+    end else begin
+      freed_e2_q <= 1'b0;
+      for (int k = 0; k < FREED; k++) begin
+        if (freed_valid_i[k] && freed_slot_i[k] == e1_q.slot) begin
+          freed_e2_q <= 1'b1;
+        end
+      end
+      freed_e3_q <= freed_e2_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < FREED; k++) begin
+      if (freed_valid_i[k] && freed_slot_i[k] == e1_q.slot) begin
+        freed_flight_e2_q <= freed_flight_i[k];
+        freed_count_e2_q  <= freed_count_i[k];
+      end
+    end
+    freed_flight_e3_q <= freed_flight_e2_q;
+    freed_count_e3_q  <= freed_count_e2_q;
+    freed_used_q      <= side_in.flight != FLIGHT_NONE && !side_busy;
+  end
+
+  // A flight whose reject verdict was taken counts as over before its removal arrives
+  assign side_busy = side_in.flight != FLIGHT_NONE &&
+      !(freed_e3_q && side_in.flight == freed_flight_e3_q &&
+        side_in.flight_count == freed_count_e3_q);
+
   // Decide the event in E3 on the row left by every older event
   assign row_in  = from_e4_e3_q ? final_row : captured_q;
   assign side_in = row_in.order[e3_q.side];
@@ -264,7 +315,7 @@ module tmq_oe_orders_pipe
         ack.status   = ACK_REJECT_OTHER;
         if (e3_q.malformed) begin
           ack.reason = REASON_MALFORMED;
-        end else if (side_in.flight != FLIGHT_NONE) begin
+        end else if (side_busy) begin
           ack.reason = REASON_IN_FLIGHT;
         end else if (e3_q.request == REQ_NEW && side_in.live) begin
           ack.reason = REASON_LIVE;
@@ -526,7 +577,7 @@ module tmq_oe_orders_pipe
 
   // One request in flight per side
   assert property (@(posedge clk) disable iff (!rst_ni)
-    push |-> row_old_q.order[e4_q.side].flight == FLIGHT_NONE)
+    push |-> row_old_q.order[e4_q.side].flight == FLIGHT_NONE || freed_used_q)
   else $error("tmq_oe_orders_pipe: message pushed for a side already in flight");
 
   // Pushes come only from requests, and reports only from events that hold a credit

@@ -509,6 +509,20 @@ module tmq_oe_orders_tb;
     function automatic void model_verdict(int rid, bit pass);
       verdict_of[rid] = pass ? 1 : 2;
       if (pass) return;
+
+      // A reject of a queued message frees its side for every request taken from now on
+      for (int s = 0; s < int'(SESSIONS); s++) begin
+        for (int i = 0; i < queues[s].size(); i++) begin
+          if (queues[s][i].rid == rid) begin
+            int unsigned slot;
+            slot = queues[s][i].message.slot;
+            if (sides[slot].flight == flight_of(queues[s][i].message.kind) &&
+                sides[slot].flight_count == queues[s][i].message.token.count) begin
+              sides[slot].flight = FLIGHT_NONE;
+            end
+          end
+        end
+      end
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
         for (int i = expected[slot].size() - 1; i >= 0; i--) begin
           if (expected[slot][i].rid == rid) begin
@@ -1606,7 +1620,9 @@ module tmq_oe_orders_tb;
         end
         cycles(1);
       end
-      requests.delete();
+
+      // Keep the request on offer, which must stay valid until it is taken
+      while (requests.size() > 1) void'(requests.pop_back());
       settle(20000);
       execute_percent = 0;
       settle();
