@@ -2858,8 +2858,8 @@ The unit testbench (``tmq_oe_sendq_tb``, run by ``make unit``) drives the unit a
 sizes with a behavioural transmit side that queries with random limits, takes the words under
 random back-pressure, and commits or aborts. A reference model written from the rules above
 checks every answer, word, last flag and checksum sum, the firm bytes and speculation offers,
-every removal event with its answer and verdict, the flush pulses, and the software message's
-end. Once a session has been quiet for ``3 x queue_depth + 16`` cycles, answers must be the
+the unknown-verdict flag of each speculative frame, every removal event with its answer and
+verdict, the flush pulses, and the software message's end. Once a session has been quiet for ``3 x queue_depth + 16`` cycles, answers must be the
 longest batch. Its phases are firm messages only, verdicts with rejects, speculation with late
 verdicts, full queues, orders-off and loss under traffic, everything at once with back-pressure
 on the removal events, and reset in mid-traffic with a push in the first cycle after reset.
