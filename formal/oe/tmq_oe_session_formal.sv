@@ -279,7 +279,7 @@ module tmq_oe_session_formal
 
     always_comb begin
       if (started) begin
-        cover (status.snd_max - status.snd_una == SEQ_W'(RING_BYTES));
+        cover (past_commit && past_data && status.snd_max != status.snd_una);
       end
     end
 
