@@ -3968,3 +3968,165 @@ cycles after the reject verdict of the side's previous request. With ``+reject_h
 same runs pass. The gate's property checker then also reports errors, because the gate's
 chapter expects zero in bits 7:0 of this block's acks and an IN_FLIGHT reject carries 34 there.
 Each run takes under 20 seconds of wall time, the build included.
+
+Order-entry proofs
+~~~~~~~~~~~~~~~~~~
+
+SymbiYosys harnesses in ``formal/oe`` prove the orders unit, the send queues, the decoder and the
+session unit at small sizes, set through ``cfg_t`` by a wrapper per unit
+(``tmq_oe_*_formal_dut``). Yosys reads each wrapper with its unit and the unit's own assertions
+ignored, and then the harness, which states every property as one expression over registered
+history. Reset is applied in the first cycle only, and every flop without a reset, RAM contents
+included, starts from any value. ``make formal`` runs the proofs with those of the other blocks,
+and you can run one alone with ``sby -f tmq_oe_flight.sby prove`` in ``formal/oe``.
+
+The orders harness (``tmq_oe_orders_formal``) serves three proofs through its ``CHECK``
+parameter. It replaces the send queue and the exchange with a model that keeps, for each side,
+the message pushed for it, its verdict as the send queue learns it, whether it was committed,
+and whether a flush marked it, and for the exchange each side's live token. Its environment may
+do any of the following in a cycle:
+
+- offer a request (any kind, slot or instrument, malformed ones included) and a verdict of any
+  pass and slot, each held until taken, with the verdict port on or off for the whole run;
+- commit a queued message whose verdict passed, or offer the removal of a queued message that
+  a flush marked or whose verdict rejects, with SESSION_DOWN, SESSION_LOST or no answer;
+- offer the exchange's answer to a committed message (an accept or a reject with any reason),
+  an execution of any count, a message of an unknown type, or the exchange's own cancel of a
+  live order;
+- pulse orders-off or a loss for a session, close or open it for orders, and request its sweep
+  once no queued message of it is left, and write any instrument record.
+
+A drain input then stops new requests, writes and noise, holds every ready high, and moves every
+queued message on at once. The send queue's room is held at ``queue_depth`` - 2.
+
+The send queue harness (``tmq_oe_sendq_formal``) stands in for the orders unit with claims: a
+request claims an entry while ``free_o`` is above the open claims, and later pushes its message
+or is rejected, and a session closed by a flush pulse takes no claim or push until its flush is
+done. The transmit side makes one query at a time with no frame open, speculative only when the
+session offers it, takes words at will, and ends the frame once its last word is taken,
+committing a speculative one only on a pass. Software sends one message at a time, and software
+messages and heartbeats go only to a session that is not lost.
+
+The decoder harness (``tmq_oe_decode_formal``) commits one word a cycle to a session while its
+ring has room, and restarts the count at a start. The ring contents are arbitrary but fixed for
+the run, so every header length and type occurs. The software FIFO is popped at will.
+
+The session harness (``tmq_oe_session_formal``) plays the transmit unit: it chooses a segment
+that the session wants, takes its sequence number from the want as the transmit unit does,
+starts it two cycles later, and ends it with a commit or an abort no sooner than six cycles
+after its start, the beats of a minimum frame. New-data lengths are whole words up to
+``new_limit``. Received summaries are free, at most one in four cycles, and none arrives in
+CLOSED or SYN_SENT before the SYN has started. Commands follow the configuration unit's state
+rules, and the timers are short.
+
+.. list-table:: Order-entry proofs
+   :header-rows: 1
+   :widths: 20 22 58
+
+   * - Proof
+     - Size
+     - Property
+   * - ``tmq_oe_answer``
+     - 1 instrument, 1 session, queues of 4, 4 reports, 2 waiting verdicts
+     - For each side, the requests taken less the acks sent and the reject verdicts taken never
+       falls below zero. After 12 cycles of drain it is zero for every side.
+   * - ``tmq_oe_flight``
+     - as above
+     - No message is pushed for a side whose earlier message is still queued or at the exchange,
+       or that a shadow of the written order table shows in flight. A written row sets a side in
+       flight only with its push, and clears it only for an answer, a removal or a sweep step.
+   * - ``tmq_oe_sndmax``
+     - 1 session, rings of 128 bytes
+     - snd_max changes only at a commit, to snd_max plus the segment's length and FIN, at CONNECT
+       or when the SYN-ACK is applied. A committed new-data segment always moves it so.
+   * - ``tmq_oe_bounds_reports``
+     - as ``tmq_oe_answer``
+     - The report FIFO is never written full and never holds more than its depth.
+   * - ``tmq_oe_bounds_sendq``
+     - 2 sessions, queues of 4
+     - ``used_q`` plus the software and heartbeat entries still reserved never exceeds the depth,
+       no entry is written into a full queue, and no order message is pushed while ``free_o``
+       is 0.
+   * - ``tmq_oe_bounds_decode``
+     - 2 sessions, rings of 128 bytes, software FIFO of 8 words
+     - The software receive FIFO is never written full, and never holds more words than its
+       depth or publishes more than it holds.
+   * - ``tmq_oe_bounds_ring``
+     - as ``tmq_oe_sndmax``
+     - snd_max - snd_una never exceeds ``tx_ring_bytes``, plus 1 once the FIN is sent.
+
+Every proof is a bounded check from reset at the depth in the table below, with ``abc bmc3``,
+except the decoder's, which ``abc pdr`` proves for every depth. The ``cover`` task of each proof
+reaches the cases that its properties are about: a full FIFO or queue taking its last entry, a
+flight cleared by a sweep and by a removal, a SESSION_LOST and a SESSION_DOWN ack, a full drain
+with the verdict port on, and a commit of new data and of a FIN that moves snd_max.
+
+.. list-table:: Order-entry proof results
+   :header-rows: 1
+   :widths: 24 16 34 26
+
+   * - Proof
+     - Depth
+     - Result
+     - Run time (``prove``, ``cover``)
+   * - ``tmq_oe_answer``
+     - 12
+     - Passed. The drain check is not reached within the depth.
+     - 143 to 261 s, 41 s
+   * - ``tmq_oe_flight``
+     - 24
+     - Failed at step 20, see below
+     - 15 s, 24 s
+   * - ``tmq_oe_sndmax``
+     - 24
+     - Passed
+     - 175 s, 16 s
+   * - ``tmq_oe_bounds_reports``
+     - 24
+     - Passed
+     - 38 to 53 s, 5 s
+   * - ``tmq_oe_bounds_sendq``
+     - 14
+     - Passed
+     - 112 s, 7 s
+   * - ``tmq_oe_bounds_decode``
+     - unbounded
+     - Passed
+     - 29 s, 7 s
+   * - ``tmq_oe_bounds_ring``
+     - 24
+     - Passed
+     - 276 to 351 s, 16 s
+
+The times were measured on a shared machine with two proofs running at once. The depths were
+chosen so that each ``prove`` task ends within a few minutes. The answer proof grows fastest,
+about fourfold a step past step 10, and a run to depth 14 was stopped at step 12 after three
+minutes. So only the first half of its property (at most one answer a request) is checked, from
+reset to step 12. The completion half, every request answered after a drain, needs a depth of
+about 25 and has not been run. The cover task shows that a full drain is reachable. The send queue
+proof was first tried with ``abc pdr``, which did not converge in fifteen minutes.
+
+The flight proof fails, and it stays in as it is. The exchange may cancel a live order on its
+own while the side's CANCEL is queued but not yet sent. The orders unit reads that CANCELED as
+the answer to the CANCEL, clears the flight and acks the request, so a following NEW for the
+side is queued while the CANCEL message of the same side is still in the send queue. If
+ORDERS_OFF or a loss then removes the CANCEL, its removal writes a second ack for the cancel
+request. The order table never shows two requests in flight for the side, which the flight
+property checks separately, and the answer proof does not reach this sequence within its depth.
+The specification has no rule for this case yet.
+
+The harnesses show that two rules of the other units are needed. The ring bound holds only if
+every segment stays open at least six cycles after its start, because ``new_limit`` counts an
+open segment's length only from the second cycle after the start. A real frame has at least
+eight beats, so this holds on the wire. The session unit also accepts a SYN-ACK that arrives
+before its SYN has started, after which a segment of the previous connection can commit into
+the new one, so the session harness sends no summary in CLOSED or SYN_SENT before the SYN.
+
+Each property is also a concurrent assertion in simulation. The checker
+``dv/oe/tb/tmq_oe_formal_props.sv`` binds itself into ``tmq_oe_top`` and counts the answers
+owed per side, checks each written row's flight against the event that wrote it, checks that
+new data starts at snd_max and that snd_max moves only at a commit, CONNECT or the SYN-ACK, and
+bounds snd_max - snd_una by ``tx_ring_bytes`` + 1. The FIFO and queue bounds are already
+assertions of ``tmq_oe_orders_reports``, ``tmq_oe_sendq`` and ``tmq_oe_decode_fifo``. The
+checker passes both lint tools with the block, but it is not yet in the testbench's file list,
+so it has not been run in simulation.
