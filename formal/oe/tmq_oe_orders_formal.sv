@@ -609,24 +609,31 @@ module tmq_oe_orders_formal
 
     assign shadow_row = shadow_q[write_index];
 
-    // 2. No message is pushed for a side with one in flight, in the table or at the send queue
-    // and exchange, and a side's flight is set only by its request's push and cleared only by
-    // an answer, a removal or a sweep step
+    // A side whose message has a reject verdict is out of flight, though the row still shows
+    // the flight until the message's removal
+    logic rejected_side;
+
+    assign rejected_side = !pending_q[PICK_W'(push_msg.slot)] ||
+        verdict_q[PICK_W'(push_msg.slot)] == VERDICT_REJECT;
+
+    // 2. No message is pushed for a side with one in flight at the send queue or the exchange,
+    // and a written row sets a side in flight only with its push and clears it only for an
+    // answer, a removal or a sweep step. A push may replace the flight of a rejected message.
     always_comb begin
       if (started) begin
         if (push_valid) begin
-          assert (!pending_q[PICK_W'(push_msg.slot)]);
-          assert (shadow_q[INDEX_W'(push_msg.slot[SLOT_W-1:1])][push_msg.side].flight ==
-                  FLIGHT_NONE);
+          assert (!pending_q[PICK_W'(push_msg.slot)] ||
+                  verdict_q[PICK_W'(push_msg.slot)] == VERDICT_REJECT);
         end
         if (order_write) begin
           for (int unsigned side = 0; side < 2; side++) begin
             if (shadow_row[side].flight != FLIGHT_NONE &&
                 order_wdata[side].flight != shadow_row[side].flight) begin
-              assert (order_wdata[side].flight == FLIGHT_NONE);
-              assert (stage[3].kind == ORDERS_ANSWER || stage[3].kind == ORDERS_REMOVAL ||
-                      stage[3].kind == ORDERS_SWEEP);
               assert (32'(stage[3].side) == side);
+              assert ((order_wdata[side].flight == FLIGHT_NONE &&
+                       (stage[3].kind == ORDERS_ANSWER || stage[3].kind == ORDERS_REMOVAL ||
+                        stage[3].kind == ORDERS_SWEEP)) ||
+                      (stage[3].kind == ORDERS_REQUEST && push_valid && rejected_side));
             end
             if (shadow_row[side].flight == FLIGHT_NONE &&
                 order_wdata[side].flight != FLIGHT_NONE) begin
