@@ -4032,9 +4032,10 @@ rules, and the timers are short.
        falls below zero. After 12 cycles of drain it is zero for every side.
    * - ``tmq_oe_flight``
      - as above
-     - No message is pushed for a side whose earlier message is still queued or at the exchange,
-       or that a shadow of the written order table shows in flight. A written row sets a side in
-       flight only with its push, and clears it only for an answer, a removal or a sweep step.
+     - No message is pushed for a side whose earlier message is still queued or at the exchange.
+       A written row sets a side in flight only with its push, and clears it only for an answer,
+       a removal or a sweep step. A push may replace the flight of a side whose message has a
+       reject verdict, since the reject takes the side out of flight before the removal.
    * - ``tmq_oe_sndmax``
      - 1 session, rings of 128 bytes
      - snd_max changes only at a commit, to snd_max plus the segment's length and FIN, at CONNECT
@@ -4076,7 +4077,7 @@ with the verdict port on, and a commit of new data and of a FIN that moves snd_m
    * - ``tmq_oe_flight``
      - 24
      - Failed at step 20, see below
-     - 15 s, 24 s
+     - 15 to 55 s, 24 s
    * - ``tmq_oe_sndmax``
      - 24
      - Passed
