@@ -100,13 +100,15 @@ module tmq_oe_formal_props
   else $error("tmq_oe_formal_props: reject verdict for slot %0d already answered", verdict_slot);
 
   // One request in flight a side: flight set only by its push, cleared only by an answer, a
-  // removal or a sweep step, never switched from one kind to another
+  // removal or a sweep step. A push may replace the flight of a message whose verdict rejected,
+  // which the unit's own assertions check.
   for (genvar side = 0; side < 2; side++) begin : g_side
     assert property (@(posedge clk) disable iff (!rst_ni)
       order_write_i && !init_active_i && row_old_i[side].flight != FLIGHT_NONE &&
         row_new_i[side].flight != row_old_i[side].flight |->
-        row_new_i[side].flight == FLIGHT_NONE && (write_kind_i == ORDERS_ANSWER ||
-        write_kind_i == ORDERS_REMOVAL || write_kind_i == ORDERS_SWEEP))
+        (row_new_i[side].flight == FLIGHT_NONE && (write_kind_i == ORDERS_ANSWER ||
+        write_kind_i == ORDERS_REMOVAL || write_kind_i == ORDERS_SWEEP)) ||
+        (write_kind_i == ORDERS_REQUEST && push_valid_i && push_msg_i.side == side_e'(side)))
     else $error("tmq_oe_formal_props: side %0d flight cleared by the wrong event", side);
 
     assert property (@(posedge clk) disable iff (!rst_ni)
