@@ -4129,5 +4129,7 @@ owed per side, checks each written row's flight against the event that wrote it,
 new data starts at snd_max and that snd_max moves only at a commit, CONNECT or the SYN-ACK, and
 bounds snd_max - snd_una by ``tx_ring_bytes`` + 1. The FIFO and queue bounds are already
 assertions of ``tmq_oe_orders_reports``, ``tmq_oe_sendq`` and ``tmq_oe_decode_fifo``. The
-checker passes both lint tools with the block, but it is not yet in the testbench's file list,
-so it has not been run in simulation.
+checker passes both lint tools with the block. It is not yet in the testbench's file list, but
+with the file added to the simulator's command line the 73 runs of the order-entry top-level
+list pass, and a copy with one assertion made false fails at the first ack, so the bind takes
+effect.
