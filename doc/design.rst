@@ -3766,8 +3766,11 @@ whether its message was queued before its verdict, with the flight kind and coun
 reject then places the side's slot, kind and count in a freed set of eight entries, replacing an
 older entry of the same slot, and the entry leaves when the message's removal is taken. A request
 looks its slot up in the set in E1, and in E3 a flight that equals the entry's kind and count
-does not make it IN_FLIGHT. The removal later clears the flight only when kind and count still
-match, so it leaves the new request's flight alone. A reject taken before the request's E4 needs
+does not make it IN_FLIGHT. A held request ignores an entry added in the cycle it entered, since
+it was taken before that verdict. The removal later clears the flight only when kind and count
+still match, so it leaves the new request's flight alone. A cancel after a rejected cancel is the
+exception: both carry the live count, so the second one is still IN_FLIGHT until the first one's
+removal has passed. A reject taken before the request's E4 needs
 no entry, since the request then writes no flight. The verdict port is not ready while the set is
 full.
 

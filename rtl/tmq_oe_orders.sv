@@ -135,6 +135,7 @@ module tmq_oe_orders
   flight_e                                            freed_flight;
   logic              [      COUNT_W-1:0]              freed_count;
   logic              [        FREED-1:0]              freed_valid_q;
+  logic              [        FREED-1:0]              freed_new_q;
   logic              [        FREED-1:0][ SLOT_W-1:0] freed_slot_q;
   flight_e           [        FREED-1:0]              freed_flight_q;
   logic              [        FREED-1:0][COUNT_W-1:0] freed_count_q;
@@ -483,7 +484,9 @@ module tmq_oe_orders
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       freed_valid_q <= '0;
+      freed_new_q   <= '0;
     end else begin
+      freed_new_q <= freed_insert ? freed_pick : '0;
       for (int k = 0; k < FREED; k++) begin
         if (freed_insert && freed_pick[k]) begin
           freed_valid_q[k] <= 1'b1;
@@ -597,8 +600,10 @@ module tmq_oe_orders
       .clk                 (clk),
       .rst_ni              (rst_ni),
       .event_i             (event_d),
+      .event_held_i        (hold_valid_q),
       .verdict_i           (verdict_take_event),
       .freed_valid_i       (freed_valid_q),
+      .freed_new_i         (freed_new_q),
       .freed_slot_i        (freed_slot_q),
       .freed_flight_i      (freed_flight_q),
       .freed_count_i       (freed_count_q),

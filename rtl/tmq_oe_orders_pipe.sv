@@ -17,10 +17,12 @@ module tmq_oe_orders_pipe
     // verilator lint_on SYNCASYNCNET
 
     input orders_event_t                     event_i,
+    input logic                              event_held_i,
     input verdict_event_t                    verdict_i,
 
     // Sides whose request was rejected by its verdict after its message was queued
     input logic    [FREED-1:0]              freed_valid_i,
+    input logic    [FREED-1:0]              freed_new_i,
     input logic    [FREED-1:0][ SLOT_W-1:0] freed_slot_i,
     input flight_e [FREED-1:0]              freed_flight_i,
     input logic    [FREED-1:0][COUNT_W-1:0] freed_count_i,
@@ -68,7 +70,9 @@ module tmq_oe_orders_pipe
   orders_event_t                e3_q;
 
   // Freed flight of the event's side, looked up in E1
+  logic                         e1_held_q;
   logic                         freed_e2_q;
+  logic          [   FREED-1:0] freed_hit;
   flight_e                      freed_flight_e2_q;
   logic          [ COUNT_W-1:0] freed_count_e2_q;
   logic                         freed_e3_q;
@@ -244,25 +248,30 @@ module tmq_oe_orders_pipe
   end
 
   // Look up the side in the freed set in E1 and carry the result to E3. A side has one entry at
-  // most, and the entry is read before any later removal can clear it.
+  // most, and the entry is read before any later removal can clear it. A request that was held
+  // was taken a cycle before it entered, so it ignores an entry added in the cycle it entered.
+  always_comb begin
+    for (int k = 0; k < FREED; k++) begin
+      freed_hit[k] = freed_valid_i[k] && !(e1_held_q && freed_new_i[k]) &&
+          freed_slot_i[k] == e1_q.slot;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
+      e1_held_q  <= 1'b0;
       freed_e2_q <= 1'b0;
       freed_e3_q <= 1'b0;
     end else begin
-      freed_e2_q <= 1'b0;
-      for (int k = 0; k < FREED; k++) begin
-        if (freed_valid_i[k] && freed_slot_i[k] == e1_q.slot) begin
-          freed_e2_q <= 1'b1;
-        end
-      end
+      e1_held_q  <= event_held_i;
+      freed_e2_q <= freed_hit != '0;
       freed_e3_q <= freed_e2_q;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < FREED; k++) begin
-      if (freed_valid_i[k] && freed_slot_i[k] == e1_q.slot) begin
+      if (freed_hit[k]) begin
         freed_flight_e2_q <= freed_flight_i[k];
         freed_count_e2_q  <= freed_count_i[k];
       end
@@ -272,10 +281,13 @@ module tmq_oe_orders_pipe
     freed_used_q      <= side_in.flight != FLIGHT_NONE && !side_busy;
   end
 
-  // A flight whose reject verdict was taken counts as over before its removal arrives
+  // A flight whose reject verdict was taken counts as over before its removal arrives. A cancel
+  // after a rejected cancel still waits, because both carry the live count, and the removal of
+  // the first would clear the flight of the second.
   assign side_busy = side_in.flight != FLIGHT_NONE &&
       !(freed_e3_q && side_in.flight == freed_flight_e3_q &&
-        side_in.flight_count == freed_count_e3_q);
+        side_in.flight_count == freed_count_e3_q &&
+        !(freed_flight_e3_q == FLIGHT_CANCEL && e3_q.request == REQ_CANCEL));
 
   // Decide the event in E3 on the row left by every older event
   assign row_in  = from_e4_e3_q ? final_row : captured_q;

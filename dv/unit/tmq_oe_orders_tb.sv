@@ -42,6 +42,9 @@ module tmq_oe_orders_tb;
       int unsigned next_count;
       flight_e     flight;
       int unsigned flight_count;
+      bit          freed;
+      flight_e     freed_flight;
+      int unsigned freed_count;
     } model_side_t;
 
     typedef enum {
@@ -331,7 +334,12 @@ module tmq_oe_orders_tb;
         return;
       end
       side_row = sides[slot];
-      if (side_row.flight != FLIGHT_NONE) begin
+
+      // A cancel after a rejected cancel still waits for the first one's removal
+      if (side_row.flight != FLIGHT_NONE && !(side_row.freed &&
+          side_row.flight == side_row.freed_flight &&
+          side_row.flight_count == side_row.freed_count &&
+          !(side_row.freed_flight == FLIGHT_CANCEL && request.kind == REQ_CANCEL))) begin
         expect_ack(slot, instrument, request.side, ACK_REJECT_OTHER, REASON_IN_FLIGHT, rid);
       end else if (request.kind == REQ_NEW && side_row.live) begin
         expect_ack(slot, instrument, request.side, ACK_REJECT_OTHER, REASON_LIVE, rid);
@@ -464,6 +472,10 @@ module tmq_oe_orders_tb;
           ) && sides[slot].flight_count == entry.message.token.count) begin
         sides[slot].flight = FLIGHT_NONE;
       end
+      if (sides[slot].freed && sides[slot].freed_flight == flight_of(entry.message.kind) &&
+          sides[slot].freed_count == entry.message.token.count) begin
+        sides[slot].freed = 1'b0;
+      end
       if (entry.answer != REASON_NONE) begin
         expect_ack(slot, slot / 2, side_e'(slot % 2), ACK_REJECT_OTHER, entry.answer, rid);
       end
@@ -516,10 +528,9 @@ module tmq_oe_orders_tb;
           if (queues[s][i].rid == rid) begin
             int unsigned slot;
             slot = queues[s][i].message.slot;
-            if (sides[slot].flight == flight_of(queues[s][i].message.kind) &&
-                sides[slot].flight_count == queues[s][i].message.token.count) begin
-              sides[slot].flight = FLIGHT_NONE;
-            end
+            sides[slot].freed = 1'b1;
+            sides[slot].freed_flight = flight_of(queues[s][i].message.kind);
+            sides[slot].freed_count = queues[s][i].message.token.count;
           end
         end
       end
@@ -1672,7 +1683,9 @@ module tmq_oe_orders_tb;
       force_count = 1'b0;
       foreach (closed_at[s]) closed_at[s] = -1;
       foreach (rejects_seen[r]) rejects_seen[r] = 0;
-      foreach (sides[slot]) sides[slot] = '{default: 0, flight: FLIGHT_NONE};
+      foreach (sides[slot]) begin
+        sides[slot] = '{default: 0, flight: FLIGHT_NONE, freed_flight: FLIGHT_NONE};
+      end
       foreach (enabled[i]) begin
         enabled[i] = 1'b0;
         session_of[i] = 0;
