@@ -3771,8 +3771,10 @@ it was taken before that verdict. The removal later clears the flight only when 
 still match, so it leaves the new request's flight alone. A cancel after a rejected cancel is the
 exception: both carry the live count, so the second one is still IN_FLIGHT until the first one's
 removal has passed. A reject taken before the request's E4 needs
-no entry, since the request then writes no flight. The verdict port is not ready while the set is
-full.
+no entry, since the request then writes no flight. A reject that finds the set full takes no
+entry, and its side waits for the removal as before. Holding the verdict port instead could
+deadlock, because the removal needs a report credit that a held answer at the FIFO's head may
+keep.
 
 An answer that the unit makes itself for a request whose verdict is unknown in E4 (an
 immediate reject, the unknown-order ack, SESSION_DOWN) is written into the FIFO held with its

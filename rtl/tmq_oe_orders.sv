@@ -143,6 +143,7 @@ module tmq_oe_orders
   logic              [        FREED-1:0]              freed_clear;
   logic              [        FREED-1:0]              freed_pick;
   logic                                               freed_full;
+  logic                                               freed_same;
 
   // Report credits
   logic              [     CREDIT_W-1:0]              credit_q;
@@ -373,7 +374,7 @@ module tmq_oe_orders
   end
 
   // Take verdicts in request order and check each against its request's slot
-  assign verdict_ready_o = init_done && waiting != '0 && !freed_full;
+  assign verdict_ready_o = init_done && waiting != '0;
   assign verdict_take = verdict_valid_i && verdict_ready_o;
   assign verdict_match = verdict_i.slot == waiting_slot_q[VINDEX_W'(vseq_head_q)];
 
@@ -461,6 +462,7 @@ module tmq_oe_orders
 
   always_comb begin
     freed_full  = &freed_valid_q;
+    freed_same  = 1'b0;
     freed_pick  = '0;
     freed_clear = '0;
     for (int k = FREED - 1; k >= 0; k--) begin
@@ -473,6 +475,7 @@ module tmq_oe_orders
       if (freed_valid_q[k] && freed_slot_q[k] == waiting_slot_q[VINDEX_W'(vseq_head_q)]) begin
         freed_pick = '0;
         freed_pick[k] = 1'b1;
+        freed_same = 1'b1;
       end
       freed_clear[k] = removal_take && freed_valid_q[k] &&
           freed_slot_q[k] == removal_i.message.slot &&
@@ -481,6 +484,8 @@ module tmq_oe_orders
     end
   end
 
+  // A full set takes no entry, and the side then waits for its removal as before. Holding the
+  // verdict port instead could deadlock against a held answer at the report FIFO's head.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       freed_valid_q <= '0;
@@ -488,7 +493,7 @@ module tmq_oe_orders
     end else begin
       freed_new_q <= freed_insert ? freed_pick : '0;
       for (int k = 0; k < FREED; k++) begin
-        if (freed_insert && freed_pick[k]) begin
+        if (freed_insert && freed_pick[k] && !(freed_full && !freed_same)) begin
           freed_valid_q[k] <= 1'b1;
         end else if (freed_clear[k]) begin
           freed_valid_q[k] <= 1'b0;
