@@ -2248,52 +2248,144 @@ position plus the open buy quantity after it exceeds the long limit, and likewis
 the short limit; every request gets exactly one answer; at most one request per side is in
 flight through the gate; and no output FIFO overflows.
 
-Four SymbiYosys harnesses in ``formal/risk`` check the same four properties on the gate at 2
-instruments and FIFO depths of 2, set through the configuration struct. Every check is a bounded
-model check from reset, because no induction closed in the few minutes that CI can give a proof.
-To keep them in that time, the harnesses cut the configuration unit away and drive commands
-straight into the intake, narrow the inputs (well-formed slots, kind 0 as the only malformed
-request), and leave free the values that can only refuse a request: the open notional, the rate
-bucket and, in all but the exposure harness, the stateless check results.
+Five SymbiYosys harnesses in ``formal/risk`` prove these properties, and the order in which
+the intake issues events, on the gate at 2 instruments and FIFO depths of 2, set through the
+configuration struct. Every proof is a k-induction, so it holds at any depth. The depth in the
+table below is that of the induction and of its base case from reset. The harnesses cut the
+configuration unit's command and kill outputs and drive commands straight into the intake. They
+leave free the values that can only refuse a request: the open notional, the rate bucket and,
+in all but the exposure harness, the stateless check results. Each harness also asserts the
+invariants that make its induction close, which tie its own bookkeeping to the gate's
+registers: every credit is held by exactly one entry between the intake and the output ports
+(``tmq_risk_formal_credit.sv``, shared by three harnesses), the pending intake entries keep a
+strict order, the FIFO pointers agree with the counts, and each slot's request and ack sit in
+exactly one place. The wrapper ``tmq_risk_formal_dut.sv`` brings these registers out to the
+harnesses.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 56 10 20
+   :widths: 12 50 8 30
 
    * - Harness
      - Property
      - Depth
-     - Further cuts
+     - Further cuts and limits
+   * - order
+     - The intake issues every record it takes once, in handshake order (in one cycle: kill
+       conversion, ack, fill, command, request), decoded as the interface specification gives,
+       and never issues two events of one instrument in consecutive cycles
+     - 4
+     - Output unit cut, so conversions and returned credits are free; command limit records
+       zero, copied values below 16
    * - exposure
      - No bid new or replace passes when the position plus the open buys and its quantity pass
        the long limit, and no ask when the open sells and its quantity less the position pass
-       the short limit. Checked at the decision; the FIFO harness's content check carries it to
-       the port.
-     - 17
-     - Multipliers and output unit cut, kill held off, quantities 0 or 1, prices below 4,
-       limits below 8, fills of one lot
+       the short limit. Checked at the decision against a shadow of every row and limit record,
+       updated in issue order with the update table of the interface specification from the
+       events that the intake decoded; the gate's rows must equal the shadow's. The order
+       harness ties those events to the handshakes, and the FIFO harness carries the decision
+       to the port.
+     - 6
+     - Multipliers and output unit cut, so conversions are free; prices and quantities below
+       256, limits below 1,024, loaded positions within 511 of zero
    * - answer
      - Every forward or reject answers a request waiting on its slot, bit for bit, never both;
        every ack of order entry passes once and unchanged; requests are issued once and in
-       order
-     - 20
+       order, and each has its outcome in its write stage
+     - 6
      -
    * - flight
      - No second request of a slot leaves before order entry's ack of the first, whatever the
        source sends
-     - 24
+     - 6
      - No instrument reset command, which clears a side in flight by design
    * - fifo
      - Each output FIFO stays within its depth, never underflows, and every beat is the next
        entry written
-     - 21 (cover 20)
+     - 4
      -
 
-Each harness also has a ``cover`` task that shows its cases can happen within its depth; the
-answer harness reaches a forwarded request, a reject and a kill conversion. The depths are
-shallow: row 89 of the mutant table (an ack credit returned twice) passes the fifo check at
-depth 21 and fails it at 23, so the simulation tests and the checker bound to the ports carry
-the rest.
+Each harness also has a ``cover`` task that shows its cases can happen, at the depths of 12
+(order), 17 (exposure), 20 (answer and fifo) and 24 (flight), and every cover is reached by
+step 16. The answer harness reaches a forwarded request, a reject and a kill conversion, and the
+exposure harness reaches a bid and an ask passed exactly at their limits and a LONG and a SHORT
+reject.
+
+The times below were measured in two runs on the shared 8-core machine, under a load of about
+7 to 15 from other work, with at most four of these tasks running at once. ``make formal`` as a
+whole, which starts every proof of every block together, was not run for this measurement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Harness
+     - ``prove``
+     - ``cover``
+     - Result
+   * - order
+     - 185 to 261 s
+     - 26 s
+     - Passed (k-induction, depth 4), both covers by step 8
+   * - exposure
+     - 260 to 359 s
+     - 115 s
+     - Passed (k-induction, depth 6), four covers by step 13
+   * - answer
+     - 235 to 315 s
+     - 84 s
+     - Passed (k-induction, depth 6), four covers by step 14
+   * - flight
+     - 106 to 113 s
+     - 121 s
+     - Passed (k-induction, depth 6), three covers by step 16
+   * - fifo
+     - 33 to 40 s
+     - 102 s
+     - Passed (k-induction, depth 4), six covers by step 14
+
+To check that the proofs can fail, each ``prove`` task was run against a copy of the RTL with
+each mutant row planted whose fault breaks one of these properties at the proof size. None of
+them passed. Every induction failed, and row 85 also fails the base case:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 58 30
+
+   * - Row
+     - Fault
+     - Harness
+   * - 78
+     - Every command other than a reset or a position load sets the position
+     - exposure
+   * - 79
+     - Interlock on a different instrument
+     - order
+   * - 80, 91
+     - Fill quantity added to the open quantity, or request quantity subtracted from it
+     - exposure
+   * - 85
+     - State sweep never ends (a counterexample from reset at step 5)
+     - exposure
+   * - 87
+     - Ack port register never raises valid
+     - fifo, answer
+   * - 88
+     - Replace and new in flight swapped
+     - exposure
+   * - 89
+     - Ack credit returned with the wrong sign when a request leaves
+     - fifo
+   * - 98, 100
+     - Live or open quantity set to all ones by an accepted cancel or an unknown-order reject
+     - exposure
+
+Row 89 also fails a bounded check of the fifo harness from reset, at step 15, where the ack
+credit count falls out of step with the entries that hold it. Row 77 (the limits unit's sweep
+never ends) leaves every safety property true, because no port ever opens, and makes the
+``cover`` tasks fail instead, which a run of the order harness's cover task shows. Row 83 (the
+state sweep ends after its first index) changes nothing at 2 instruments, because the sweep's
+row writes still reach both rows before the intake opens, so only the top-level tests see it.
 
 The coverage run (``make coverage``) requires every bin of the gate's cover module
 (``dv/risk/tb/tmq_risk_cover.sv``), one covergroup for each case of the test plan:
@@ -2353,9 +2445,10 @@ Thirty mutants of the gate are drawn over its five units (intake, limits, state,
 configuration) and kept in the project's mutation table, each row run against the test that it
 names. Two rows sit in the storage that an output FIFO uses above 4,096 bits, which no build of
 the top-level testbench reaches, so a unit testbench of the FIFO (``tmq_risk_output_fifo_tb``)
-runs it at both kinds of storage and catches them. Of the thirty, 26 are caught, 3 are proved
-equivalent (rows 72, 76 and 86, with the proofs named in their notes), and row 93 survives
-without a proof.
+runs it at both kinds of storage and catches them. Of the thirty, 26 are caught and 4 are
+proved equivalent (rows 72, 76, 86 and 93, with the proofs named in their notes). Row 93 (a
+fill decoded from all ones) is closed by a miter of both versions of the intake, each feeding
+its own limits and state units, which passes by k-induction of depth 5 in about 8 minutes.
 
 Gate synthesis
 ~~~~~~~~~~~~~~

@@ -340,7 +340,8 @@ and read-back by the gate's reference model.
        been taken, so acks and fills of one side arrive in exchange order, and the gate
        processes them in handshake order. The updates are then exact. The testbench's
        order-entry model keeps that order.
-     - ``risk_review_g1_fill_before_ack``, ``risk_review_g1_fill_after_ack``
+     - ``risk_review_g1_fill_before_ack``, ``risk_review_g1_fill_after_ack``, and the order
+       proof (``formal/risk/tmq_risk_order.sby``)
    * - G2
      - Fills bring the gate's L of a side to 0 while 4 lots still rest at the exchange, or the
        gate alone was reset, or an instrument reset command ran. The source's cancel is
@@ -361,7 +362,8 @@ and read-back by the gate's reference model.
      - high
      - LONG applies to bid new and replace requests only, and SHORT to asks only. The proofs
        are stated for each side.
-     - ``risk_review_g3_reduce_only_ask``
+     - ``risk_review_g3_reduce_only_ask``, and the exposure proof
+       (``formal/risk/tmq_risk_exposure.sby``)
    * - G4
      - A bid of 10 at 100 is live and G is 1,000. A new of 10 at 105 for the same side passes
        (O 20, G 2,050), and its ack sets L 20 at 105 with no release, so G is 50 below the

@@ -27,6 +27,12 @@ module tmq_risk_answer_formal
   localparam int unsigned SLOTS = 2 * INSTRUMENTS;
   localparam int unsigned ENTRY_W = $clog2(REQUEST_DEPTH + 2);
   localparam int unsigned OUTCOME_DELAY = STAGE_WRITE - STAGE_READ;
+  localparam int unsigned ACK_ENTRIES = REQUEST_DEPTH + ACK_DEPTH;
+  localparam int unsigned REQUEST_SLOTS = 2 ** $clog2(REQUEST_DEPTH);
+  localparam int unsigned ACK_SLOTS = 2 ** $clog2(ACK_ENTRIES);
+  localparam int unsigned ENTRY_CONVERT = 0;
+  localparam int unsigned ENTRY_ACK = 1;
+  localparam int unsigned ENTRY_REQUEST = 6;
 
   // What the harness keeps of an issued event until its outcome
   typedef struct packed {
@@ -35,25 +41,48 @@ module tmq_risk_answer_formal
     logic [SLOT_W-1:0] slot;
   } issue_t;
 
-  logic     started;
-  logic     req_ready;
-  logic     req_valid;
-  req_t     req_out;
-  logic     ack_ready;
-  logic     ack_valid;
-  ack_t     ack_out;
-  logic     fill_ready;
-  logic     fill_valid;
-  fill_t    fill_out;
-  logic     init_done;
-  logic     cmd_valid;
-  logic     cmd_ready;
-  cmd_t     cmd;
-  logic     convert_valid;
-  logic     convert_ready;
-  req_t     convert_request;
-  outcome_t outcome;
-  event_t   issued;
+  logic                                                      started;
+  logic                                                      req_ready;
+  logic                                                      req_valid;
+  req_t                                                      req_out;
+  logic                                                      ack_ready;
+  logic                                                      ack_valid;
+  ack_t                                                      ack_out;
+  logic                                                      fill_ready;
+  logic                                                      fill_valid;
+  fill_t                                                     fill_out;
+  logic                                                      init_done;
+  logic                                                      cmd_valid;
+  logic                                                      cmd_ready;
+  cmd_t                                                      cmd;
+  logic                                                      convert_valid;
+  logic                                                      convert_ready;
+  req_t                                                      convert_request;
+  outcome_t                                                  outcome;
+  event_t                                                    issued;
+
+  // Credits, entries, stages and the output FIFOs inside the gate
+  logic                             [              7:0]      request_credit;
+  logic                             [              7:0]      ack_credit;
+  logic                             [              7:0]      fill_credit;
+  logic                             [              7:0]      pending;
+  logic                             [              7:0][7:0] older;
+  logic                             [              2:0]      ready;
+  tmq_risk_state_pkg::stage_event_t [              2:0]      stage;
+  req_t                             [              1:0]      intake_req;
+  ack_t                             [              1:0]      intake_ack;
+  req_t                                                      intake_convert;
+  logic                             [              7:0]      req_count;
+  logic                             [              7:0]      ack_count;
+  logic                             [              7:0]      fill_count;
+  logic                             [              7:0]      req_head;
+  logic                             [              7:0]      ack_head;
+  logic                             [              7:0]      fill_head;
+  logic                             [              7:0]      req_tail;
+  logic                             [              7:0]      ack_tail;
+  logic                             [              7:0]      fill_tail;
+  req_t                             [REQUEST_SLOTS-1:0]      req_entry;
+  ack_t                             [    ACK_SLOTS-1:0]      ack_entry;
 
   initial started = 1'b0;
   always @(posedge clk) begin
@@ -61,36 +90,57 @@ module tmq_risk_answer_formal
   end
 
   tmq_risk_formal_dut u_dut (
-      .clk            (clk),
-      .rst_ni         (rst_ni),
-      .req_valid_i    (req_valid_in),
-      .req_ready_o    (req_ready),
-      .req_i          (req_in),
-      .req_valid_o    (req_valid),
-      .req_ready_i    (req_ready_in),
-      .req_o          (req_out),
-      .ack_valid_i    (ack_valid_in),
-      .ack_ready_o    (ack_ready),
-      .ack_i          (ack_in),
-      .ack_valid_o    (ack_valid),
-      .ack_ready_i    (ack_ready_in),
-      .ack_o          (ack_out),
-      .fill_valid_i   (fill_valid_in),
-      .fill_ready_o   (fill_ready),
-      .fill_i         (fill_in),
-      .fill_valid_o   (fill_valid),
-      .fill_ready_i   (fill_ready_in),
-      .fill_o         (fill_out),
-      .kill_i         (kill_in),
-      .init_done_o    (init_done),
-      .cmd_valid_o    (cmd_valid),
-      .cmd_ready_o    (cmd_ready),
-      .cmd_o          (cmd),
-      .convert_valid_o(convert_valid),
-      .convert_ready_o(convert_ready),
-      .convert_o      (convert_request),
-      .outcome_o      (outcome),
-      .issued_o       (issued)
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .req_valid_i     (req_valid_in),
+      .req_ready_o     (req_ready),
+      .req_i           (req_in),
+      .req_valid_o     (req_valid),
+      .req_ready_i     (req_ready_in),
+      .req_o           (req_out),
+      .ack_valid_i     (ack_valid_in),
+      .ack_ready_o     (ack_ready),
+      .ack_i           (ack_in),
+      .ack_valid_o     (ack_valid),
+      .ack_ready_i     (ack_ready_in),
+      .ack_o           (ack_out),
+      .fill_valid_i    (fill_valid_in),
+      .fill_ready_o    (fill_ready),
+      .fill_i          (fill_in),
+      .fill_valid_o    (fill_valid),
+      .fill_ready_i    (fill_ready_in),
+      .fill_o          (fill_out),
+      .kill_i          (kill_in),
+      .init_done_o     (init_done),
+      .cmd_valid_o     (cmd_valid),
+      .cmd_ready_o     (cmd_ready),
+      .cmd_o           (cmd),
+      .convert_valid_o (convert_valid),
+      .convert_ready_o (convert_ready),
+      .convert_o       (convert_request),
+      .outcome_o       (outcome),
+      .issued_o        (issued),
+      .request_credit_o(request_credit),
+      .ack_credit_o    (ack_credit),
+      .fill_credit_o   (fill_credit),
+      .pending_o       (pending),
+      .older_o         (older),
+      .ready_o         (ready),
+      .stage_o         (stage),
+      .intake_req_o    (intake_req),
+      .intake_ack_o    (intake_ack),
+      .intake_convert_o(intake_convert),
+      .req_count_o     (req_count),
+      .ack_count_o     (ack_count),
+      .fill_count_o    (fill_count),
+      .req_head_o      (req_head),
+      .ack_head_o      (ack_head),
+      .fill_head_o     (fill_head),
+      .req_tail_o      (req_tail),
+      .ack_tail_o      (ack_tail),
+      .fill_tail_o     (fill_tail),
+      .req_entry_o     (req_entry),
+      .ack_entry_o     (ack_entry)
   );
 
   // Register the input handshakes
@@ -308,6 +358,217 @@ module tmq_risk_answer_formal
         assert (outcome.slot == delayed[OUTCOME_DELAY-1].slot);
       end else begin
         assert (!outcome.valid || !(outcome.kind inside {OUTCOME_PASS, OUTCOME_REJECT}));
+      end
+    end
+  end
+
+  // Credits, intake order and FIFO pointers
+  tmq_risk_formal_credit #(
+      .REQUEST_DEPTH(REQUEST_DEPTH),
+      .ACK_DEPTH    (ACK_DEPTH),
+      .FILL_DEPTH   (FILL_DEPTH)
+  ) u_credit (
+      .running       (running),
+      .request_credit(request_credit),
+      .ack_credit    (ack_credit),
+      .fill_credit   (fill_credit),
+      .pending       (pending),
+      .older         (older),
+      .ready         (ready),
+      .issued        (issued),
+      .stage         (stage),
+      .outcome       (outcome),
+      .req_count     (req_count),
+      .ack_count     (ack_count),
+      .fill_count    (fill_count),
+      .req_head      (req_head),
+      .ack_head      (ack_head),
+      .fill_head     (fill_head),
+      .req_tail      (req_tail),
+      .ack_tail      (ack_tail),
+      .fill_tail     (fill_tail),
+      .req_valid     (req_valid),
+      .ack_valid     (ack_valid),
+      .fill_valid    (fill_valid)
+  );
+
+  // Find each slot's request and its order entry ack inside the gate: a request before its
+  // decision, passed in the request FIFO or its port register, or converted by the kill on its
+  // way back as a reject; a reject in the ack FIFO or its port register; an ack anywhere from
+  // intake to the ack port. Every copy found must match what the harness kept of the slot.
+  logic [SLOTS-1:0][3:0] requests_found;
+  logic [SLOTS-1:0][3:0] acks_found;
+  logic [SLOTS-1:0]      request_wrong;
+  logic [SLOTS-1:0]      ack_wrong;
+
+  function automatic logic is_request(logic valid, event_kind_e kind);
+    return valid && kind inside {EVENT_REQUEST, EVENT_KILL};
+  endfunction
+
+  always_comb begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      requests_found[s] = '0;
+      acks_found[s] = '0;
+      request_wrong[s] = 1'b0;
+      ack_wrong[s] = 1'b0;
+
+      // Requests taken by intake, then issued down to the write stage
+      for (int unsigned n = 0; n < 2; n++) begin
+        if (pending[ENTRY_REQUEST+n] && 32'(intake_req[n].slot) == s) begin
+          requests_found[s] += 4'd1;
+          request_wrong[s] |= intake_req[n] != sent[s];
+        end
+        if (pending[ENTRY_ACK+n] && 32'(intake_ack[n].slot) == s) begin
+          acks_found[s] += 4'd1;
+          ack_wrong[s] |= intake_ack[n] != ack_sent[s];
+        end
+      end
+      if (pending[ENTRY_CONVERT] && 32'(intake_convert.slot) == s) begin
+        requests_found[s] += 4'd1;
+        request_wrong[s] |= intake_convert != sent[s];
+      end
+      if (is_request(issued.valid, issued.kind) && 32'(issued.slot) == s) begin
+        requests_found[s] += 4'd1;
+        request_wrong[s] |= req_t'(issued.payload[$bits(req_t)-1:0]) != sent[s];
+      end
+      if (issued.valid && issued.kind == EVENT_ACK && 32'(issued.slot) == s) begin
+        acks_found[s] += 4'd1;
+        ack_wrong[s] |= ack_t'(issued.payload[$bits(ack_t)-1:0]) != ack_sent[s];
+      end
+      for (int unsigned n = 0; n < 3; n++) begin
+        if (is_request(stage[n].valid, stage[n].kind) && 32'(stage[n].slot) == s) begin
+          requests_found[s] += 4'd1;
+          request_wrong[s] |= req_t'(stage[n].payload[$bits(req_t)-1:0]) != sent[s];
+        end
+        if (stage[n].valid && stage[n].kind == EVENT_ACK && 32'(stage[n].slot) == s) begin
+          acks_found[s] += 4'd1;
+          ack_wrong[s] |= ack_t'(stage[n].payload[$bits(ack_t)-1:0]) != ack_sent[s];
+        end
+      end
+      if (outcome.valid && outcome.kind inside {OUTCOME_PASS, OUTCOME_REJECT} &&
+          32'(outcome.slot) == s) begin
+        requests_found[s] += 4'd1;
+        request_wrong[s] |= req_t'(outcome.payload[$bits(req_t)-1:0]) != sent[s];
+      end
+      if (outcome.valid && outcome.kind == OUTCOME_ACK && 32'(outcome.slot) == s) begin
+        acks_found[s] += 4'd1;
+        ack_wrong[s] |= ack_t'(outcome.payload[$bits(ack_t)-1:0]) != ack_sent[s];
+      end
+
+      // Passed requests and answers on their way out
+      for (int unsigned n = 0; n < REQUEST_DEPTH; n++) begin
+        if (n < 32'(req_count) && 32'(req_entry[(32'(req_head)+n)%REQUEST_SLOTS].slot) == s) begin
+          requests_found[s] += 4'd1;
+          request_wrong[s] |= req_entry[(32'(req_head)+n)%REQUEST_SLOTS] != sent[s];
+        end
+      end
+      if (req_valid && 32'(req_out.slot) == s) begin
+        requests_found[s] += 4'd1;
+        request_wrong[s] |= req_out != sent[s];
+      end
+      for (int unsigned n = 0; n < ACK_ENTRIES; n++) begin
+        if (n < 32'(ack_count)) begin
+          ack_t entry;
+          entry = ack_entry[(32'(ack_head)+n)%ACK_SLOTS];
+          if (32'(entry.slot) == s && entry.reserved_low != '0) begin
+            requests_found[s] += 4'd1;
+            request_wrong[s] |= !reject_of(entry, sent[s]);
+          end
+          if (32'(entry.slot) == s && entry.reserved_low == '0) begin
+            acks_found[s] += 4'd1;
+            ack_wrong[s] |= entry != ack_sent[s];
+          end
+        end
+      end
+      if (ack_valid && 32'(ack_out.slot) == s && ack_out.reserved_low != '0) begin
+        requests_found[s] += 4'd1;
+        request_wrong[s] |= !reject_of(ack_out, sent[s]);
+      end
+      if (ack_valid && 32'(ack_out.slot) == s && ack_out.reserved_low == '0) begin
+        acks_found[s] += 4'd1;
+        ack_wrong[s] |= ack_out != ack_sent[s];
+      end
+    end
+  end
+
+  // A reject carries its request's slot, instrument and side and a reason
+  function automatic logic reject_of(ack_t answer, req_t request);
+    return answer.instrument == request.instrument && answer.side == request.side &&
+        answer.status == ACK_REJECT_OTHER && answer.reserved_low <= 8'(REASONS) &&
+        answer.reserved == '0;
+  endfunction
+
+  // Invariants that make the induction close: a slot waits for an answer exactly while its
+  // request is in the gate, its order entry ack is in the gate exactly while the harness marks
+  // it acked, a source request is in one of the three phases, the requests in intake are the
+  // harness's entries in order, and the issued events on their way to their outcome are the
+  // harness's
+  always_comb begin
+    if (running) begin
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        assert (requests_found[s] == 4'(waiting[s]));
+        assert (acks_found[s] == 4'(acked[s]));
+        assert (!request_wrong[s] && !ack_wrong[s]);
+        assert (outstanding[s] == (waiting[s] || exchange[s] || acked[s]));
+        assert (32'(waiting[s]) + 32'(exchange[s]) + 32'(acked[s]) <= 1);
+        if (waiting[s] || exchange[s]) begin
+          assert (sent[s].slot == s && 32'(sent[s].instrument) < INSTRUMENTS);
+          assert (sent[s].slot == {sent[s].instrument, sent[s].side});
+        end
+        if (acked[s]) assert (ack_sent[s].slot == s && ack_sent[s].reserved_low == '0);
+      end
+
+      // Every request and ack inside the gate names one of the slots
+      for (int unsigned n = 0; n < 2; n++) begin
+        if (pending[ENTRY_REQUEST+n]) assert (32'(intake_req[n].slot) < SLOTS);
+        if (pending[ENTRY_ACK+n]) assert (32'(intake_ack[n].slot) < SLOTS);
+      end
+      if (pending[ENTRY_CONVERT]) assert (32'(intake_convert.slot) < SLOTS);
+      if (issued.valid && issued.kind inside {EVENT_REQUEST, EVENT_KILL, EVENT_ACK}) begin
+        assert (32'(issued.slot) < SLOTS);
+      end
+      for (int unsigned n = 0; n < 3; n++) begin
+        if (stage[n].valid && stage[n].kind inside {EVENT_REQUEST, EVENT_KILL, EVENT_ACK}) begin
+          assert (32'(stage[n].slot) < SLOTS);
+        end
+      end
+      if (outcome.valid && outcome.kind inside {OUTCOME_PASS, OUTCOME_REJECT, OUTCOME_ACK}) begin
+        assert (32'(outcome.slot) < SLOTS);
+      end
+      for (int unsigned n = 0; n < REQUEST_DEPTH; n++) begin
+        if (n < 32'(req_count))
+          assert (32'(req_entry[(32'(req_head)+n)%REQUEST_SLOTS].slot) < SLOTS);
+      end
+      if (req_valid) assert (32'(req_out.slot) < SLOTS);
+      for (int unsigned n = 0; n < ACK_ENTRIES; n++) begin
+        if (n < 32'(ack_count)) assert (32'(ack_entry[(32'(ack_head)+n)%ACK_SLOTS].slot) < SLOTS);
+      end
+      if (ack_valid) assert (32'(ack_out.slot) < SLOTS);
+
+      // The harness drops an entry when its event leaves intake, a cycle after its pending bit
+      assert (32'(entered) == 32'(issue_request) + 32'(pending[ENTRY_REQUEST]) +
+              32'(pending[ENTRY_REQUEST+1]));
+      if (pending[ENTRY_REQUEST] && !pending[ENTRY_REQUEST+1]) begin
+        assert (entry[32'(issue_request)] == intake_req[0]);
+      end
+      if (!pending[ENTRY_REQUEST] && pending[ENTRY_REQUEST+1]) begin
+        assert (entry[32'(issue_request)] == intake_req[1]);
+      end
+      if (pending[ENTRY_REQUEST] && pending[ENTRY_REQUEST+1]) begin
+        if (older[ENTRY_REQUEST][ENTRY_REQUEST+1]) begin
+          assert (entry[32'(issue_request)] == intake_req[1]);
+          assert (entry[32'(issue_request)+1] == intake_req[0]);
+        end else begin
+          assert (entry[32'(issue_request)] == intake_req[0]);
+          assert (entry[32'(issue_request)+1] == intake_req[1]);
+        end
+      end
+
+      for (int unsigned n = 0; n < 3; n++) begin
+        assert (delayed[n].valid == stage[n].valid);
+        if (stage[n].valid) begin
+          assert (delayed[n].kind == stage[n].kind && delayed[n].slot == stage[n].slot);
+        end
       end
     end
   end

@@ -3,8 +3,8 @@ prove
 cover
 
 [options]
-prove: mode bmc
-prove: depth 21
+prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 20
 
@@ -23,10 +23,11 @@ cutpoint tmq_risk_formal_dut/w:u_top.u_config.kill_o
 cutpoint tmq_risk_formal_dut/w:u_top.u_limits.check_o
 cutpoint tmq_risk_formal_dut/a:src=*tmq_risk_state_release.sv*
 cutpoint tmq_risk_formal_dut/a:src=*tmq_risk_state_bucket.sv*
-read_slang -D SYNTHESIS -G INSTRUMENTS=2 -G REQUEST_DEPTH=2 -G ACK_DEPTH=2 -G FILL_DEPTH=2 --top tmq_risk_fifo_formal rtl/tmq_risk_pkg.sv tmq_risk_fifo_formal.sv
+read_slang -D SYNTHESIS -G INSTRUMENTS=2 -G REQUEST_DEPTH=2 -G ACK_DEPTH=2 -G FILL_DEPTH=2 --top tmq_risk_fifo_formal rtl/tmq_risk_pkg.sv rtl/tmq_risk_state_pkg.sv tmq_risk_formal_credit.sv tmq_risk_fifo_formal.sv
 prep -top tmq_risk_fifo_formal
 
 [files]
 rtl ../../rtl
 tmq_risk_formal_dut.sv
+tmq_risk_formal_credit.sv
 tmq_risk_fifo_formal.sv

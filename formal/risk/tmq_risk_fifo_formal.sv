@@ -26,25 +26,50 @@ module tmq_risk_fifo_formal
 
   localparam int unsigned ACK_ENTRIES = REQUEST_DEPTH + ACK_DEPTH;
   localparam int unsigned COUNT_W = $clog2(ACK_ENTRIES + 2);
+  localparam int unsigned REQUEST_SLOTS = 2 ** $clog2(REQUEST_DEPTH);
+  localparam int unsigned ACK_SLOTS = 2 ** $clog2(ACK_ENTRIES);
+  localparam int unsigned FILL_SLOTS = 2 ** $clog2(FILL_DEPTH);
 
-  logic     started;
-  logic     req_ready;
-  logic     req_valid;
-  req_t     req_out;
-  logic     ack_ready;
-  logic     ack_valid;
-  ack_t     ack_out;
-  logic     fill_ready;
-  logic     fill_valid;
-  fill_t    fill_out;
-  logic     init_done;
-  logic     cmd_valid;
-  logic     cmd_ready;
-  cmd_t     cmd;
-  logic     convert_valid;
-  logic     convert_ready;
-  req_t     convert_request;
-  outcome_t outcome;
+  logic                                                      started;
+  logic                                                      req_ready;
+  logic                                                      req_valid;
+  req_t                                                      req_out;
+  logic                                                      ack_ready;
+  logic                                                      ack_valid;
+  ack_t                                                      ack_out;
+  logic                                                      fill_ready;
+  logic                                                      fill_valid;
+  fill_t                                                     fill_out;
+  logic                                                      init_done;
+  logic                                                      cmd_valid;
+  logic                                                      cmd_ready;
+  cmd_t                                                      cmd;
+  logic                                                      convert_valid;
+  logic                                                      convert_ready;
+  req_t                                                      convert_request;
+  outcome_t                                                  outcome;
+  event_t                                                    issued;
+
+  // Credits, entries and stages inside the gate
+  logic                             [              7:0]      request_credit;
+  logic                             [              7:0]      ack_credit;
+  logic                             [              7:0]      fill_credit;
+  logic                             [              7:0]      pending;
+  logic                             [              7:0][7:0] older;
+  logic                             [              2:0]      ready;
+  tmq_risk_state_pkg::stage_event_t [              2:0]      stage;
+  logic                             [              7:0]      req_count;
+  logic                             [              7:0]      ack_count;
+  logic                             [              7:0]      fill_count;
+  logic                             [              7:0]      req_head;
+  logic                             [              7:0]      ack_head;
+  logic                             [              7:0]      fill_head;
+  logic                             [              7:0]      req_tail;
+  logic                             [              7:0]      ack_tail;
+  logic                             [              7:0]      fill_tail;
+  req_t                             [REQUEST_SLOTS-1:0]      req_entry;
+  ack_t                             [    ACK_SLOTS-1:0]      ack_entry;
+  fill_t                            [   FILL_SLOTS-1:0]      fill_entry;
 
   initial started = 1'b0;
   always @(posedge clk) begin
@@ -52,35 +77,55 @@ module tmq_risk_fifo_formal
   end
 
   tmq_risk_formal_dut u_dut (
-      .clk            (clk),
-      .rst_ni         (rst_ni),
-      .req_valid_i    (req_valid_in),
-      .req_ready_o    (req_ready),
-      .req_i          (req_in),
-      .req_valid_o    (req_valid),
-      .req_ready_i    (req_ready_in),
-      .req_o          (req_out),
-      .ack_valid_i    (ack_valid_in),
-      .ack_ready_o    (ack_ready),
-      .ack_i          (ack_in),
-      .ack_valid_o    (ack_valid),
-      .ack_ready_i    (ack_ready_in),
-      .ack_o          (ack_out),
-      .fill_valid_i   (fill_valid_in),
-      .fill_ready_o   (fill_ready),
-      .fill_i         (fill_in),
-      .fill_valid_o   (fill_valid),
-      .fill_ready_i   (fill_ready_in),
-      .fill_o         (fill_out),
-      .kill_i         (kill_in),
-      .init_done_o    (init_done),
-      .cmd_valid_o    (cmd_valid),
-      .cmd_ready_o    (cmd_ready),
-      .cmd_o          (cmd),
-      .convert_valid_o(convert_valid),
-      .convert_ready_o(convert_ready),
-      .convert_o      (convert_request),
-      .outcome_o      (outcome)
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .req_valid_i     (req_valid_in),
+      .req_ready_o     (req_ready),
+      .req_i           (req_in),
+      .req_valid_o     (req_valid),
+      .req_ready_i     (req_ready_in),
+      .req_o           (req_out),
+      .ack_valid_i     (ack_valid_in),
+      .ack_ready_o     (ack_ready),
+      .ack_i           (ack_in),
+      .ack_valid_o     (ack_valid),
+      .ack_ready_i     (ack_ready_in),
+      .ack_o           (ack_out),
+      .fill_valid_i    (fill_valid_in),
+      .fill_ready_o    (fill_ready),
+      .fill_i          (fill_in),
+      .fill_valid_o    (fill_valid),
+      .fill_ready_i    (fill_ready_in),
+      .fill_o          (fill_out),
+      .kill_i          (kill_in),
+      .init_done_o     (init_done),
+      .cmd_valid_o     (cmd_valid),
+      .cmd_ready_o     (cmd_ready),
+      .cmd_o           (cmd),
+      .convert_valid_o (convert_valid),
+      .convert_ready_o (convert_ready),
+      .convert_o       (convert_request),
+      .outcome_o       (outcome),
+      .issued_o        (issued),
+      .request_credit_o(request_credit),
+      .ack_credit_o    (ack_credit),
+      .fill_credit_o   (fill_credit),
+      .pending_o       (pending),
+      .older_o         (older),
+      .ready_o         (ready),
+      .stage_o         (stage),
+      .req_count_o     (req_count),
+      .ack_count_o     (ack_count),
+      .fill_count_o    (fill_count),
+      .req_head_o      (req_head),
+      .ack_head_o      (ack_head),
+      .fill_head_o     (fill_head),
+      .req_tail_o      (req_tail),
+      .ack_tail_o      (ack_tail),
+      .fill_tail_o     (fill_tail),
+      .req_entry_o     (req_entry),
+      .ack_entry_o     (ack_entry),
+      .fill_entry_o    (fill_entry)
   );
 
   // Register the input handshakes
@@ -297,6 +342,63 @@ module tmq_risk_fifo_formal
       assert (!convert || convert_request.kind inside {REQ_NEW, REQ_REPLACE});
       assert (!ack_leave || ack_matches(ack_out, ack_queue[0], ack_is_reject[0]));
       assert (!fill_leave || fill_out == fill_queue[0]);
+    end
+  end
+
+  // Credits, intake order and FIFO pointers, which make the induction close
+  tmq_risk_formal_credit #(
+      .REQUEST_DEPTH(REQUEST_DEPTH),
+      .ACK_DEPTH    (ACK_DEPTH),
+      .FILL_DEPTH   (FILL_DEPTH)
+  ) u_credit (
+      .running       (running),
+      .request_credit(request_credit),
+      .ack_credit    (ack_credit),
+      .fill_credit   (fill_credit),
+      .pending       (pending),
+      .older         (older),
+      .ready         (ready),
+      .issued        (issued),
+      .stage         (stage),
+      .outcome       (outcome),
+      .req_count     (req_count),
+      .ack_count     (ack_count),
+      .fill_count    (fill_count),
+      .req_head      (req_head),
+      .ack_head      (ack_head),
+      .fill_head     (fill_head),
+      .req_tail      (req_tail),
+      .ack_tail      (ack_tail),
+      .fill_tail     (fill_tail),
+      .req_valid     (req_valid),
+      .ack_valid     (ack_valid),
+      .fill_valid    (fill_valid)
+  );
+
+  // The shadow queues hold what the FIFOs and the port registers hold, in order
+  always_comb begin
+    if (running) begin
+      assert (32'(req_stored) == 32'(req_count) + 32'(req_valid));
+      assert (32'(ack_stored) == 32'(ack_count) + 32'(ack_valid));
+      assert (32'(fill_stored) == 32'(fill_count) + 32'(fill_valid));
+      if (req_valid) assert (req_queue[0] == req_out);
+      if (ack_valid) assert (ack_queue[0] == ack_out);
+      if (fill_valid) assert (fill_queue[0] == fill_out);
+      for (int unsigned n = 0; n < REQUEST_DEPTH; n++) begin
+        if (n < 32'(req_count)) begin
+          assert (req_queue[32'(req_valid)+n] == req_entry[(32'(req_head)+n)%REQUEST_SLOTS]);
+        end
+      end
+      for (int unsigned n = 0; n < ACK_ENTRIES; n++) begin
+        if (n < 32'(ack_count)) begin
+          assert (ack_queue[32'(ack_valid)+n] == ack_entry[(32'(ack_head)+n)%ACK_SLOTS]);
+        end
+      end
+      for (int unsigned n = 0; n < FILL_DEPTH; n++) begin
+        if (n < 32'(fill_count)) begin
+          assert (fill_queue[32'(fill_valid)+n] == fill_entry[(32'(fill_head)+n)%FILL_SLOTS]);
+        end
+      end
     end
   end
 
