@@ -3897,7 +3897,11 @@ A request whose verdict rejects before its message is sent takes its side back o
 and its message is removed from the queue unsent. Every request taken after the reject
 verdict's handshake finds the side out of flight, even while the removal of the message is
 still under way, so a source that hears of the reject from the verdict's source can send the
-side's next request at once. The count that the request took stays taken,
+side's next request at once. Two exceptions hold until the removal has passed the order table,
+a few cycles after the verdict or at the last beat of a speculative frame that carries the
+message: a CANCEL that follows a rejected CANCEL of the same side, because both name the same
+live order, and any request of the side while eight such removals are already outstanding. In
+either case the request is rejected IN_FLIGHT. The count that the request took stays taken,
 whenever the reject arrives, so the next new or replace of the side uses the count after it. A new
 or replace that fails only the session check at its queue takes its count too, so the count does
 not depend on whether ORDERS_OFF or the session's end found the request queued or still on its
