@@ -2448,7 +2448,7 @@ the top-level testbench reaches, so a unit testbench of the FIFO (``tmq_risk_out
 runs it at both kinds of storage and catches them. Of the thirty, 26 are caught and 4 are
 proved equivalent (rows 72, 76, 86 and 93, with the proofs named in their notes). Row 93 (a
 fill decoded from all ones) is closed by a miter of both versions of the intake, each feeding
-its own limits and state units, which passes by k-induction of depth 5 in about 8 minutes.
+its own limits and state units, which passes by k-induction of depth 5 in 8 to 14 minutes.
 
 Gate synthesis
 ~~~~~~~~~~~~~~
