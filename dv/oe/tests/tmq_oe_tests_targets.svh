@@ -17,7 +17,10 @@
           step();
           waited++;
         end
-        first = u_tx.current.first_cycle;
+        // Take the cycle in which the frame's first beat is offered; the sink records a frame
+        // only once its first beat is taken
+        first = cycle;
+        if (!tx_valid) fail($sformatf("no frame within 100 cycles of request %0d", n + 8 * mode));
         if (mode == 1) u_verdicts.push(make_verdict(2 * (n + 8 * mode), 1'b1), cycle + 3);
         if (first - handshake > worst) worst = first - handshake;
         note($sformatf("%s: request in cycle %0d, first beat in cycle %0d, %0d cycles",
