@@ -315,11 +315,10 @@ test-oe:
 	@TMQ_SIM="$(OE_SIM)" TMQ_SIM_RANDOM_ARGS="$(OE_SIM_RANDOM_ARGS)" TMQ_TEST_DIR=$(BUILD)/test/oe \
 	  $(PYTHON) dv/run_tests.py --list dv/oe/tests.list 2>&1 | tee $(BUILD)/test/oe.log
 
-# Run the unit benches and the three top-level lists side by side, then sum them into one
+# Run the unit benches and the four top-level lists side by side, then sum them into one
 # closing line. A part that leaves no count counts one failure.
-# The order-entry list joins the sum once test-oe is one of the parts.
-TEST_PARTS := unit test-engine test-book test-risk
-TEST_LOGS = top book risk $(if $(filter test-oe,$(TEST_PARTS)),oe)
+TEST_PARTS := unit test-engine test-book test-risk test-oe
+TEST_LOGS = top book risk oe
 
 test:
 	@rm -f $(BUILD)/test/summary.txt $(BUILD)/test/unit.count $(BUILD)/test/top.log $(BUILD)/test/book.log \
