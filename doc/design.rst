@@ -2483,6 +2483,45 @@ instrument that only commits load.
 Order-entry engine
 ------------------
 
+The order-entry engine is built from eight units around two paths. On the way out, a request
+passes the orders unit's read-modify-write pipeline, its message enters the send queue of its
+session, and the transmit unit frames it. On the way in, the receive unit parses each frame into
+the session's receive ring, the session unit runs TCP, the decoder frames the exchange's
+messages, and their answers pass the same orders pipeline on their way to the ack and fill
+ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Job and storage
+   * - ``tmq_oe_orders``
+     - Request and verdict intake, instrument and order tables in register-file RAMs, one event a
+       cycle with whole-row forwarding, held answers, the loss sweep, the report FIFO
+   * - ``tmq_oe_sendq``
+     - Message descriptors per session, verdict state, running byte and checksum prefixes,
+       flushes
+   * - ``tmq_oe_tx``
+     - Segment choice, headers and checksums, payload, speculative commit and abort,
+       retransmission staging
+   * - ``tmq_oe_buffers``
+     - Transmit and receive rings of all sessions, one 2,048 x 64 RAM each
+   * - ``tmq_oe_rx``
+     - Parsing at one beat a cycle, checks and drops, trimming, word assembly
+   * - ``tmq_oe_decode``
+     - Message framing from committed bytes, answers, the software receive FIFO
+   * - ``tmq_oe_session``
+     - TCP state of each session, sequence variables, timers, the session end
+   * - ``tmq_oe_config``
+     - AXI4-Lite registers, commands, counters, interrupt
+
+Synthesis of the whole block at the slow corner (``make synth-oe``) gives 201,033 cells, 40,328
+of them registers, and 48,068 um2 with the RAM macros. Its layout estimate is 1,335 ps against
+the 1,739 ps period. Before repair, one path misses by 12.8 ps: from the request port through the
+orders unit's verdict-wait flag and the configuration unit's command check into a session's
+heartbeat timer.
+
 The top (``tmq_oe_top``) joins the eight units below and synchronizes the reset with
 ``tmq_reset_sync``. It gates the request and verdict readies and the ack, fill and transmit
 valids with the synchronized reset, because at power-up with the reset already low there is no
