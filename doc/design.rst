@@ -4042,8 +4042,9 @@ mismatches, verdicts before, at and after the queue write, orders-off and a sess
 sides in flight, live and waiting for verdicts, and random traffic on fixed seeds with
 back-pressure on the ack and fill ports. With verdicts on, the default build takes 256 requests
 in 256 cycles. ``make unit`` runs it, and ``make lint-oe`` lints the unit and the testbench. The
-unit passes the elaboration check for latches, loops and undriven nets on its own. It has not
-been synthesized or timed on its own, and it has no formal proof yet.
+unit passes the elaboration check for latches, loops and undriven nets on its own. It was timed
+only within the whole block (``make synth-oe``), where its worst path before repair has +37 ps of
+slack. Its proofs are in `Order-entry proofs`_.
 
 Chain bench
 ~~~~~~~~~~~
