@@ -2325,23 +2325,23 @@ whole, which starts every proof of every block together, was not run for this me
      - Result
    * - order
      - 185 to 261 s
-     - 26 s
+     - 26 to 117 s
      - Passed (k-induction, depth 4), both covers by step 8
    * - exposure
      - 260 to 359 s
-     - 115 s
+     - 115 to 240 s
      - Passed (k-induction, depth 6), four covers by step 13
    * - answer
      - 235 to 315 s
-     - 84 s
+     - 84 to 210 s
      - Passed (k-induction, depth 6), four covers by step 14
    * - flight
      - 106 to 113 s
-     - 121 s
+     - 116 to 121 s
      - Passed (k-induction, depth 6), three covers by step 16
    * - fifo
      - 33 to 40 s
-     - 102 s
+     - 102 to 229 s
      - Passed (k-induction, depth 4), six covers by step 14
 
 To check that the proofs can fail, each ``prove`` task was run against a copy of the RTL with
