@@ -93,7 +93,7 @@ coverage_off -file "*rtl/tmq_oe_config.sv" -lines 514
 coverage_off -file "*rtl/tmq_oe_config.sv" -lines 659-660
 
 // The decoder hands the orders unit only the five answer types, each of which has its own arm
-coverage_off -file "*rtl/tmq_oe_orders_pipe.sv" -lines 354-355
+coverage_off -file "*rtl/tmq_oe_orders_pipe.sv" -lines 417-418
 
 // The staging state is reset and only ever loaded with one of its seven states
-coverage_off -file "*rtl/tmq_oe_tx_stage.sv" -lines 207
+coverage_off -file "*rtl/tmq_oe_tx_stage.sv" -lines 210
