@@ -1256,14 +1256,26 @@ module tmq_oe_chain_tb;
     if (value != 0) mismatch($sformatf("VERDICT_MISMATCH reads %0d", value));
 
     // Check that order entry rejected nothing itself, held and dropped rejects included, since
-    // every request it meets is one the engine and the gate already judged
+    // every request it meets is one the engine and the gate already judged. IN_FLIGHT is the
+    // exception: the interface specification lets a CANCEL after a rejected CANCEL of its side,
+    // or a request while eight removals are outstanding, find the side in flight. Such a request
+    // was itself rejected by the gate, so its held reject is dropped, and none may reach the
+    // engine.
     for (int reason = 0; reason < 6; reason++) begin
       read_counter(COUNT_REJECTS + reason, value);
       checks++;
-      if (value != 0) begin
+      if (reason == 1 && value != 0) begin
+        $display("[%0d] chain: %0d IN_FLIGHT rejects held and dropped by reject verdicts",
+                 clock_count, value);
+      end else if (value != 0) begin
         mismatch($sformatf("order entry rejected %0d requests with reason %0d", value,
                            33 + reason));
       end
+    end
+    checks++;
+    if (entry_acks_by_status[2] + entry_acks_by_status[3] != 0) begin
+      mismatch($sformatf("%0d rejects of order entry reached the engine",
+                         entry_acks_by_status[2] + entry_acks_by_status[3]));
     end
 
     // Show the engine's counters and check that it found no ack out of place
