@@ -26,7 +26,8 @@ RISK_SIM_RANDOM_ARGS = --two-state=random:{seed} --two-state-module $(RISK_TOP)
 RISK_SIM_SMALL_ARGS = -D TMQ_RISK_SMALL
 
 # Order-entry top-level testbench runs, passed to the runner by the Makefile
-OE_SIM = $(SIM_RUN) --top $(OE_TB_TOP) -f $(OE_RTL_F) -f $(MACROS_F) -f $(OE_TB_F)
+# The proof properties' checker binds itself into the order-entry top in these runs only
+OE_SIM = $(SIM_RUN) --top $(OE_TB_TOP) -f $(OE_RTL_F) -f $(MACROS_F) -f $(OE_TB_F) $(OE_FORMAL_PROPS)
 OE_SIM_RANDOM_ARGS = --two-state=random:{seed} --two-state-module $(OE_TOP)
 
 # Gate-level run of the synthesized netlist with the platform's cell models, timing off,
