@@ -49,6 +49,7 @@ RISK_CHAIN_SOURCES = -f $(RTL_F) $(RISK_ONLY_SOURCES) -f $(MACROS_F) dv/model/tm
 # Order-entry engine
 OE_RTL_F := rtl/tmq_oe.f
 OE_TB_F := dv/oe/tb.f
+OE_FORMAL_PROPS := dv/oe/tb/tmq_oe_formal_props.sv
 OE_TOP := tmq_oe_top
 OE_TB_TOP := tmq_oe_tb
 OE_CONFIG := tmq_oe_config

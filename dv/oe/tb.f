@@ -9,6 +9,5 @@ dv/oe/tb/tmq_oe_sink.sv
 dv/oe/tb/tmq_oe_mac_tx_sink.sv
 dv/oe/tb/tmq_oe_mac_rx_driver.sv
 dv/oe/tb/tmq_oe_props.sv
-dv/oe/tb/tmq_oe_formal_props.sv
 dv/common/tmq_axi_lite_master.sv
 dv/oe/tb/tmq_oe_tb.sv
