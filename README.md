@@ -1,12 +1,13 @@
 # Tamarack-MMQG
 
-Tamarack-MMQG holds three blocks in SystemVerilog for ASAP7 at 575 MHz: a quote engine, the
-order-book builder that feeds it, and a pre-trade risk gate that sits between the engine and
-order entry. Each block has its own top, file list, package, registers, tests and proofs, and
-each builds, lints and tests without the others. The builder's record is the engine's book
-record, so the builder can drive the engine's book port directly, and the gate's records are
-the engine's request, ack and fill records, so the gate can be placed in the engine's order path
-without a change to either side.
+Tamarack-MMQG holds four blocks in SystemVerilog for ASAP7 at 575 MHz: a quote engine, the
+order-book builder that feeds it, a pre-trade risk gate that sits between the engine and order
+entry, and an order-entry engine that speaks the exchange's protocol over TCP. Each block has
+its own top, file list, package, registers, tests and proofs, and each builds, lints and tests
+without the others. The builder's record is the engine's book record, so the builder can drive
+the engine's book port directly. The gate's and the order-entry engine's records are the
+engine's request, ack and fill records, so the gate can be placed in the engine's order path and
+the order-entry engine can follow either of them without a change to any side.
 
 ## Quote engine
 
@@ -163,6 +164,59 @@ one event a cycle. Its top is `tmq_risk_top`, its file list `rtl/tmq_risk.f` and
   Registers for staged limit records, position loads, side resets, queries of an instrument's
   state, the credit limit, the bucket, the open notional and 22 counters.
 
+## Order-entry engine
+
+The order-entry engine turns the requests of an order source into messages of the exchange's
+order-entry protocol and sends them in TCP segments over up to four sessions, and it turns the
+exchange's answers back into ack and fill records. Its request, ack and fill records are the
+quote engine's, so it can follow the engine directly or the risk gate's request output. With
+the verdict port on, a message may start its frame before its verdict arrives, and the frame's
+last beat is aborted if the verdict rejects it or comes too late. Its top is `tmq_oe_top`, its
+file list `rtl/tmq_oe.f` and its package `tmq_oe_pkg`, and it builds, lints and tests without
+the other blocks.
+
+```
+ request (128) ->+--------------+ message  +------------+ batch  +------------+ frame
+ verdict (16) -->|    orders    |--------->| send queue |------->|  transmit  |--------> MAC tx (64)
+ ack (64) <------| order table, |<---------| 4 sessions,|<-------| headers,   |
+ fill (64) <-----| tokens,      | removal  | prefixes   | commit | checksums, |<---+
+                 | report FIFO  |          +------------+ abort  | speculation|    |
+                 +--------------+                                +------------+    |
+                    ^        ^ sweep, open      +-------------+   wants |  ^ ring  |
+                    |        +------------------|   session   |<--------+  |       |
+                    | answers                   | TCP states, |------------+ +-----------+
+                 +--------------+  committed    | timers      |  summary    |  buffers  |
+                 |   decoder    |<--------------|             |<--------+   | tx and rx |
+                 | software FIFO|               +-------------+         |   |   rings   |
+                 +--------------+                                +------------+ +-----------+
+                    ^    ring reads                              |  receive   |      ^
+                    +--------------------------------------------| parse, trim|------+
+ AXI4-Lite  +---------------+                                    +------------+  ring writes
+ <--------->| configuration |  settings, commands, status          ^
+            +---------------+                                     MAC rx (64)
+```
+
+### Order-entry features
+
+- Request, verdict, ack and fill streams with valid and ready, a 64-bit MAC transmit stream with
+  keep, last and abort, a 64-bit MAC receive stream without ready, an interrupt and a 32-bit
+  AXI4-Lite configuration port, all on one clock.
+- An order table of 1,024 instruments with both sides in RAM, read and written back at one
+  event a cycle with whole-row forwarding, 32-bit tokens of slot and order count, immediate
+  rejects (MALFORMED, IN_FLIGHT, LIVE, DISABLED, SESSION_DOWN) and every answer of the exchange
+  matched by token.
+- Verdicts in request order, kept out of the order pipeline when they pass, with the block's
+  own answers held until their verdict passes and dropped on a reject.
+- Per-session send queues with running byte-count and checksum prefixes, so a full MSS batch
+  meets the header's deadlines, and one-message speculative segments.
+- Ethernet II, IPv4 and TCP with MSS option, go-back-N retransmission from per-session rings,
+  duplicate ACKs, persist probes, delayed ACKs, window updates, heartbeats, FIN and RST, and a
+  sweep of the order table when a session ends.
+- Receive at one beat a cycle with every drop counted, trimming, and word assembly into
+  per-session receive rings, with the window closing rather than dropping when the source
+  holds its ports off.
+- Software messages both ways, 33 counters, and a fail-closed reset.
+
 ## Running
 
 You need the tools listed in [tools/README.rst](tools/README.rst). From the top of the
@@ -170,28 +224,31 @@ repository:
 
 | Command | What it does |
 |---|---|
-| `make test` | The unit testbenches (reciprocal sweep, token buckets, replay bits, level book, builder into engine) and the top-level lists of the three blocks, ending with the line `N passed, N failed`. `make test-engine`, `make test-book` and `make test-risk` run one block's list. |
-| `make lint` | Verilator `-Wall` and slang on every shipped build of the three blocks (`make lint-engine`, `make lint-book`, `make lint-risk`). |
-| `make elab` | Elaboration of each block by the synthesis tool's lint, which refuses latches, loops and undriven or multiply driven nets (`make elab-engine`, `make elab-book`, `make elab-risk`). |
+| `make test` | The unit testbenches (reciprocal sweep, token buckets, replay bits, level book, builder into engine, the gate's output FIFO, the order-entry units and exchange model) and the top-level lists of the four blocks, ending with the line `N passed, N failed`. `make test-engine`, `make test-book`, `make test-risk` and `make test-oe` run one block's list. |
+| `make lint` | Verilator `-Wall` and slang on every shipped build of the four blocks (`make lint-engine`, `make lint-book`, `make lint-risk`, `make lint-oe`). |
+| `make elab` | Elaboration of each block by the synthesis tool's lint, which refuses latches, loops and undriven or multiply driven nets (`make elab-engine`, `make elab-book`, `make elab-risk`, `make elab-oe`). |
 | `make formal` | The SymbiYosys proofs in `formal/`. |
 | `make coverage` | Line and branch coverage of each block's RTL and its test plan's cover points, from its top-level list, judged for each block apart. |
 | `make mutants` | Each row of `dv/mutants/table.csv` planted in a copy of the RTL and run against its test. |
 | `make synth` | Synthesis of the full-size engine at the slow corner and 575 MHz, with reports in `build/synth`. |
 | `make synth-book` | The same for the full-size builder, with reports in `build/synth-book`. |
 | `make synth-risk` | The same for the full-size gate, with reports in `build/synth-risk`. |
-| `make pnr` | Synthesis, layout, report check and equivalence check of each unit, described in [syn/README.rst](syn/README.rst). |
+| `make synth-oe` | The same for the full-size order-entry engine, with reports in `build/synth-oe`. |
+| `make pnr` | Synthesis, layout, report check and equivalence check of each unit, described in [syn/README.rst](syn/README.rst). `BLOCK=risk` (or `engine`, `book`) lays out one block's units. |
+| `make model` | The Murphi models of the order-entry engine's TCP rules, checked by rumur (installed from Debian's packages when missing), each under a limit of five minutes. |
 | `make gl` | The `smoke` test on the netlist of `make synth`, `book_smoke` on that of `make synth-book` and `risk_smoke` on that of `make synth-risk`, each started from unknown values (`make gl-engine`, `make gl-book`, `make gl-risk`). |
 | `make clean` | Removes `build`. |
 
-CI runs `.ci/run`, which calls `make lint test elab formal coverage mutants` over the three blocks.
+CI runs `.ci/run`, which calls `make lint test elab formal coverage mutants` over the four blocks.
 Every output goes into `build`, which is not kept under version control. `make synth`,
-`make synth-book`, `make synth-risk`, `make pnr` and `make gl` run outside CI.
+`make synth-book`, `make synth-risk`, `make synth-oe`, `make pnr`, `make gl` and `make model`
+run outside CI.
 
 The engine is laid out unit by unit, because the full engine is far past the size that one
 layout run handles. The decision and configuration units are laid out at 64 instruments through
 the configuration struct, and the other five at full size. The builder is laid out the same way,
 with its order table at 64 instruments and 256 sets, its level book at 64 instruments, and its
-other three units at full size.
+other three units at full size. The gate's five units are laid out at full size.
 
 ## Documents
 
@@ -204,6 +261,7 @@ other three units at full size.
 | `include/tmq_regs.h` | Register offsets and fields of the engine for software. |
 | `include/tmq_book_regs.h` | Register offsets and fields of the builder for software. |
 | `include/tmq_risk_regs.h` | Register offsets and fields of the gate for software. |
+| `include/tmq_oe_regs.h` | Register offsets and fields of the order-entry engine for software. |
 
 ## Measured results
 
@@ -254,7 +312,8 @@ The figures below are those of the builder's first release, 1.0. Each names the 
 
 ### Pre-trade risk gate
 
-The figures below are measured on the present RTL. Each names the make target that measured it.
+The figures below are those of the gate's first release, 1.0. Each names the make target that
+measured it.
 
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
@@ -265,11 +324,31 @@ The figures below are measured on the present RTL. Each names the make target th
 | Passes, rejects, reasons and state against the reference model | exact for every event sequence | every beat bit for bit and every read-back and counter in 67 top-level runs at the default and a small configuration, and in the run of the engine through the gate (`tmq_risk_chain_tb`) | `make test` |
 | Clock at the slow corner | 575 MHz (1,739 ps) | worst path before repair +220.2 ps of slack, 919 ps by the layout estimate | `make synth-risk` |
 | Cells and area | | 65,351 cells (13,417 registers), 29,394 um2 with 72 RAM macros | `make synth-risk` |
-| Layout per unit, both corners | routed, no DRC violation, no negative slack, equivalent | not run yet | `make pnr` |
+| Layout per unit, both corners | routed, no DRC violation, no negative slack, equivalent | met by all five units at full size, worst setup slack 163.4 ps at the slow corner (limits unit) and worst hold slack 13.3 ps at the fast one (intake unit), each proved equivalent to its RTL (`syn/README.rst`) | `make pnr BLOCK=risk` |
 | Line and branch coverage of the RTL | 90%, and the test plan's cover points | lines 863 of 863 (100%), branches 264 of 265 (99.6%), with no exclusion; the 55 bins of the test plan's cover points each hit | `make coverage` |
-| Mutants caught | 30 of 30, at most two waived | 30 rows over the five units, 15 control and 15 data: 26 killed, 3 proved equivalent, none waived, and row 93 surviving without a proof (known issues) | `make mutants` |
-| Formal proofs | long and short limits per side, one answer per request, one request in flight per side, no FIFO overflow | all four hold at 2 instruments and FIFO depths of 2 as bounded checks from reset, of depth 17 (limits), 20 (answers), 24 (in flight) and 21 (FIFOs), with the cuts listed under "Gate verification plan" in the design description | `make formal` |
+| Mutants caught | 30 of 30, at most two waived | 30 rows over the five units, 15 control and 15 data: 26 killed, 4 proved equivalent (rows 72, 76, 86 and 93), none waived (`dv/mutants/table.csv`) | `make mutants` |
+| Formal proofs | long and short limits per side, one answer per request, one request in flight per side, no FIFO overflow | all four closed by k-induction at 2 instruments and FIFO depths of 2 (depth 6 for the limits, answers and in-flight proofs, 4 for the FIFOs), with a fifth proof of the intake's issue order (depth 4); the planted faults they are meant to catch, row 89 among them, each fail them, and the cuts are listed under "Gate verification plan" in the design description | `make formal` |
 | Synthesized netlist started from unknown values | one top-level test passes, control outputs known out of reset | `risk_smoke` passes, every valid and ready output known at each of the 2,887 edges out of reset | `make gl` |
+
+### Order-entry engine
+
+The order-entry engine is not released yet. The figures below are measured on the present RTL,
+and each names the make target that measured it.
+
+| Target | Specification | Measured | Make target |
+|---|---|---|---|
+| Request handshake to the first beat of its frame, idle link, session and window open | 8 cycles, verdicts off or speculation on | 7 cycles with verdicts off, 6 with speculation on and the verdict late in the frame (`oe_target_request_latency`) | `make test` |
+| Last beat of a received segment to the first beat of its answer's ack, ports ready | 12 cycles | 12 cycles worst (`oe_target_answer_latency`) | `make test` |
+| Requests taken while the session queues have room | one a cycle | 64 requests over 4 sessions in 64 cycles (`oe_target_request_rate`), 24 in 24 cycles with the verdict port on (`oe_review_o6`) | `make test` |
+| Transmit | back-to-back new-data frames with at most one idle cycle, full MSS segments when messages wait | one idle cycle at most between new-data frames, 28 waiting NEWs in one segment (`oe_review_o7`) | `make test` |
+| Receive | one beat a cycle, back-to-back minimum frames, nothing dropped | 300 back-to-back minimum frames taken at one beat a cycle with none dropped, in the receive unit's bench (`tmq_oe_rx_tb`); no top-level test measures it | `make test` |
+| Acks, fills and committed messages against the reference and exchange models | exact | every ack and fill per side, and every message each session committed, in 74 top-level runs (directed, TCP, the design review's cases O1 to O11, the protocol models' two cases, random on fixed seeds with network faults) and in the chain of engine, gate and this block (`tmq_oe_chain_tb`) | `make test` |
+| Clock at the slow corner | 575 MHz (1,739 ps) | 1,335 ps by the layout estimate, worst path before repair -12.8 ps (known issues) | `make synth-oe` |
+| Cells and area | | 201,033 cells (40,328 registers), 48,068 um2 with the RAM macros | `make synth-oe` |
+| Line and branch coverage of the RTL | 90%, and the test plan's cover points | lines 3,117 of 3,207 (97.2%), branches 1,063 of 1,113 (95.5%), with five exclusions, each with its reason in `lint/verilator.vlt`; the 60 bins of the test plan's cover points each hit | `make coverage` |
+| Mutants caught | 30 of 30, at most two waived | 30 rows over seven units (the rings drew none), 15 control and 15 data: 25 killed, 4 proved equivalent, none waived, and row 120 surviving without a closed proof (known issues) | `make mutants` |
+| Formal proofs | one answer per request, one request in flight per side, snd_max moves only at a commit and by its length, no overflow | six of seven pass: at most one answer per request (bounded, depth 12), snd_max (depth 24), report FIFO (depth 24), send queues (depth 14), transmit ring (depth 24), software receive FIFO (unbounded); the in-flight proof fails (known issues). Each property also runs as concurrent assertions in every top-level test. | `make formal` |
+| Protocol models | | messages model 8,036,426 states in 128 s, transmit pipeline model 505,608 states in 90 s, no error | `make model` |
 
 ## Known issues
 
@@ -287,12 +366,23 @@ The figures below are measured on the present RTL. Each names the make target th
 | A bounded check of depth 14 did not find the fault of a scanner step that ignores whether its side is in flight. | The side state filters the scanner's candidates, so the fault shows only in the full proof, which does not close with it. |
 | The builder's level book is laid out at 64 instruments with about 52,000 cells, past the 40,000 cells of one layout run. | Its 16 levels a side set the logic that must meet the clock, so only the RAM was reduced. It routes cleanly in about 10 minutes, and one run at full size (75,134 cells after layout) passed every check with 131.9 ps of setup slack (`syn/README.rst`). |
 | The builder's level short (LEVEL_SHORT, ERROR bit 8) is reached at the ports only past the epoch limit, so no top-level test reaches it. The level book unit testbench (`tmq_book_levels_tb`) drives both of its cases directly. | The order table governs every decrease, so a short needs an order that came back after 65,536 clears of its instrument, which `book_small_epoch_wrap` avoids by writing the order's set. |
+| The gate's proofs hold at 2 instruments and FIFO depths of 2, with the configuration unit cut away, the open notional and the rate bucket left free, and narrow values in the exposure proof. | Induction at larger sizes was not tried within the minutes a proof can have in CI. The top-level tests and the checker bound to the gate's ports run the same properties on every test. |
 | The gate's sustained rate with uniform traffic is 0.997 events a cycle, not one (`risk_rate_uniform`). | The specification holds an event for one cycle when the event issued before it names the same instrument, and random traffic over 1,024 instruments meets that case about once in a few hundred events. |
-| The gate's proofs are bounded checks of depth 17 to 24 at 2 instruments, with the configuration unit cut away, the open notional and the rate bucket left free, and narrow values in the exposure proof. A planted fault (mutant row 89) shows only at depth 23, past the committed depth of its proof. | No induction closed within the few minutes a proof can have in CI. The top-level tests and the checker bound to the gate's ports run the same properties on every test. |
-| The gate's units have not been laid out, so neither the routed netlists nor their equivalence to the RTL exist yet, and `make pnr` lays out none of the gate's units. | Synthesis and one gate-level run (`make synth-risk`, `make gl-risk`) are all that was run on the gate's netlist. |
 | A reset of the gate alone loses every request that is inside the gate at the time, with no answer, and forgets every order and position. | This is the specified behaviour. Reset the source with the gate, or let it cancel by slot, and reload the limits and positions. |
 | A second QUERY written before the first one's result has arrived sees STATUS bit 2 set by the first result. | Software must wait for STATUS bit 2 before writing the next QUERY, as the interface specification says. |
 | The port checker of the gate's testbench stops checking the exposure of a side whose source sends a second request before the first is answered, until a cancel or a reset clears the side. | The checker keeps a small shadow of each side and cannot tell which of two waiting requests a reject answers. The reference model checks every such case exactly. |
-| In the gate's testbench, the scoreboard and the ready monitor both write the model at the clock edge on which the input ready first rises, in an order that the language leaves open (a waived lint warning in `lint/verilator.vlt`). | Every test passes in both simulators as they order the two writes today; another simulator or version could order them differently. |
-| Mutant row 93 of the gate (a fill event decoded from all ones instead of all zeros in the intake) survives its test, and no proof of its equivalence has closed. It is listed in `dv/mutants/known_survivors.txt`. | Every field that a fill leaves unset reaches only logic that first checks the event's kind, so the fault looks equivalent. An eqy run over the gate did not finish partitioning in 15 minutes, and a miter of the intake, limits and state units passed its 8-cycle base case but its induction did not close. |
 | While a refusal of the gate lasts (a long limit or the kill), the quote engine requotes the refused side about every 30 cycles (`tmq_risk_chain_tb`). | This is the engine's specified behaviour. It adds message load between the engine and the gate, not at order entry. |
+| The order-entry engine is not laid out, its routed netlists are not proved equivalent, no gate-level run was made of it, and it is not released. | Its specification, RTL, tests, proofs, mutants and coverage are in place; layout, equivalence, the gate-level run and the release are the next steps. |
+| Before repair, synthesis of the order-entry engine reports -12.8 ps on a path from the request port through the orders unit's verdict-wait flag and the configuration unit's command check into a session's heartbeat timer (`make synth-oe`). | The layout estimate meets the clock at 1,335 ps. Registering the flag would change which CONTROL writes are refused in the cycle a request is taken, so it was left for the layout work. |
+| The order-entry in-flight proof (`tmq_oe_flight`) fails: when the exchange cancels a live order on its own while the side's CANCEL is still queued and unsent, the CANCELED is taken as the CANCEL's answer, and a NEW for the side can then be queued behind the old CANCEL. If ORDERS_OFF or the session's end then removes that CANCEL, its request is answered a second time. The proof is listed in `formal/known_failures.txt`. | The specification has no rule yet for an answer that the exchange cannot have given to a message it has not received. Either the flight must stay until the CANCEL's own answer, or the removal must answer only a request that is still in flight. |
+| The order-entry answer proof shows at most one answer per request, bounded at depth 12 at one instrument, and not that every request is answered. | The solver's time grows about fourfold a step past step 10. The top-level tests check that every request gets exactly one answer. |
+| Mutant row 120 of the order-entry engine (the send queue's removal pick defaulting to another session) survives its test without a closed proof, and is listed in `dv/mutants/known_survivors.txt`. | It changes the removal event only while the event is not valid, which the orders unit never reads. An eqy run proves 4,164 of 4,166 partitions equal, and the two left are the event's session bits. |
+| Rows 109 and 124 of the order-entry engine are proved equivalent at four sessions only. | The specification allows fewer sessions, where both faults are real, and no test runs a build of fewer than four sessions. |
+| A CANCEL that follows a rejected CANCEL of the same side is rejected IN_FLIGHT until the first one's removal has passed the order table, and so is any request of a side while eight such removals are outstanding. | Both cancels name the same live order, so the first removal would otherwise clear the second cancel's flight. The interface specification states the exception. |
+| The order-entry messages model is cut down to finish within five minutes: no timeouts while segments are in flight, one loss a run, no duplication by the network, no ABORT or exchange RST at any time, segments of one word, no orders after the connection opens, no reconnection, and no liveness check. A liveness violation that a smaller variant reported after a FIN lost in FIN_WAIT_1 was not analysed. | The full model passed 28 million states at five minutes without finishing. The transmit model does check liveness. |
+| A session in SYN_SENT accepts a SYN-ACK that arrives before its SYN has gone out. | Only a duplicate SYN-ACK of an earlier connection with the same ports can do this. The session proof rules it out by an assumption. |
+| The order-entry receive unit counts RX_FRAMES and RX_BYTES when a frame passes its checks, so a segment that the session then drops (an ACK beyond snd_max) is still counted. It reads the MSS option only as the first option of a SYN-ACK. | The interface specification counts committed bytes in RX_BYTES. Peers put the MSS option first in practice. |
+| The decoder's record of an inbound protocol error (type and length) is not readable by software. | Software sees the error as the session's last error and in the PROTOCOL_ERRORS counter. |
+| The order-entry timer settings must be written before CONNECT. A session connected with RTO_INITIAL at 0 and given a timeout later was aborted for retries soon after its first data. | The specification does not yet say when a session takes its timer settings. |
+| The order-entry test `oe_review_o5` fails in the coverage build: its random traffic phase stops one request short of its 60. It passes in the simulator's runs of `make test`, and it is listed in `dv/known_failures.txt`. | The cause has not been found. The case it reproduces (an unacceptable segment answered with an ACK, and the window update) is reached in both runs. |
+| The checker that states the order-entry proofs' properties as concurrent assertions (`dv/oe/tb/tmq_oe_formal_props.sv`) is bound only in the simulator's top-level runs, not in the coverage build. | In the coverage build its snd_max check failed early in the TCP tests, which was not analysed before this landing. |
