@@ -385,4 +385,4 @@ and each names the make target that measured it.
 | The decoder's record of an inbound protocol error (type and length) is not readable by software. | Software sees the error as the session's last error and in the PROTOCOL_ERRORS counter. |
 | The order-entry timer settings must be written before CONNECT. A session connected with RTO_INITIAL at 0 and given a timeout later was aborted for retries soon after its first data. | The specification does not yet say when a session takes its timer settings. |
 | The order-entry test `oe_review_o5` fails in the coverage build: its random traffic phase stops one request short of its 60. It passes in the simulator's runs of `make test`, and it is listed in `dv/known_failures.txt`. | The cause has not been found. The case it reproduces (an unacceptable segment answered with an ACK, and the window update) is reached in both runs. |
-| The checker that states the order-entry proofs' properties as concurrent assertions (`dv/oe/tb/tmq_oe_formal_props.sv`) is bound only in the simulator's top-level runs, not in the coverage build. | In the coverage build its snd_max check failed early in the TCP tests, which was not analysed before this landing. |
+| The checker that states the order-entry proofs' properties as concurrent assertions (`dv/oe/tb/tmq_oe_formal_props.sv`) is bound only in the simulator's top-level runs, not in the coverage build. | In the coverage build its snd_max check failed early in most tests, which was not analysed. |
