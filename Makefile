@@ -600,8 +600,8 @@ coverage-oe:
 FORMAL_TASKS ?= prove cover
 
 # Run every proof at once, each into a log of its own, and fail if any of them fails. A proof
-# listed in formal/known_failures.txt whose assertion fails is reported as known; an error, a
-# time-out or an undecided run of it still fails.
+# listed in formal/known_failures.txt whose assertion fails is reported as known; an unreached
+# cover, an error, a time-out or an undecided run of it still fails.
 formal:
 	@mkdir -p $(BUILD)/formal
 	@pids=""; for job in formal/*/*.sby; do \
@@ -616,7 +616,8 @@ formal:
 	  if wait $${entry%%:*}; then \
 	    echo "formal: $$name passed$${known:+ (listed as known failing, now passes)}"; \
 	  elif [ -n "$$known" ] && grep -q "DONE (FAIL" $(BUILD)/formal/$$name.log && \
-	    ! grep -q "DONE (ERROR\|DONE (TIMEOUT\|DONE (UNKNOWN" $(BUILD)/formal/$$name.log; then \
+	    grep -q "failed assertion" $(BUILD)/formal/$$name.log && \
+	    ! grep -q "unreached cover\|DONE (ERROR\|DONE (TIMEOUT\|DONE (UNKNOWN" $(BUILD)/formal/$$name.log; then \
 	    echo "formal: $$name KNOWN, its assertion fails as listed: $$known"; \
 	  else echo "formal: $$name FAILED, see $(BUILD)/formal/$$name.log"; tail -n 20 $(BUILD)/formal/$$name.log; status=1; fi; \
 	done; \
