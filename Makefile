@@ -136,6 +136,7 @@ MACRO_NAMES = $(basename $(notdir $(shell grep -v "^//" $(MACROS_F))))
 MACRO_LIB_FILES = $(foreach name,$(MACRO_NAMES),$(LIB_DIR)/$(name).lib)
 DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SDC_FILE := syn/tmq.sdc
+BLOCK_SDC_FILE := syn/tmq_block.sdc
 
 include tools/tools.mk
 include tools/pnr.mk

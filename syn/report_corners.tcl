@@ -32,11 +32,21 @@ foreach net [$block getNets] {
 puts $report "unrouted $unrouted"
 close $report
 
-# Write the worst setup and hold path of each corner
+# Write the worst setup and hold path of each path group and corner
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     puts "report_corners: $check at $corner"
     report_checks -path_delay $delay -corner $corner -group_path_count 1 \
+      -format summary > $::env(REPORTS_DIR)/6_${check}_${corner}.rpt
+  }
+}
+
+# Write the worst recovery and removal path of each corner, the checks of the asynchronous
+# clears and sets against the unit's reset input
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {recovery max removal min} {
+    puts "report_corners: $check at $corner"
+    report_checks -path_delay $delay -corner $corner -path_group asynchronous \
       -format summary > $::env(REPORTS_DIR)/6_${check}_${corner}.rpt
   }
 }

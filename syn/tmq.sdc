@@ -14,6 +14,6 @@ set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
-# Leave the reset input untimed. It is asynchronous, and the reset synchronizer
-# retimes its release.
-set_false_path -from [get_ports rst_ni]
+# The reset input of a unit top carries the output of its block's reset synchronizer,
+# so it keeps the port delays above and its release is checked for recovery and removal
+# at every flop. A block top adds tmq_block.sdc.
