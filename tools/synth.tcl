@@ -31,7 +31,9 @@ read_rtl -top $top {*}$parameter_options {*}$sources
 # Build for the constraints
 set_reset_inputs rst_ni
 set_design_rules -same_polarity
-read_sdc $env(SYNTH_SDC)
+foreach sdc $env(SYNTH_SDC) {
+  read_sdc $sdc
+}
 # Build for speed against the SDC clock; the default balanced goal builds the wide
 # compares of the decision unit as ripple chains and misses the clock
 set options [expr {[info exists env(SYNTH_OPTIONS)] ? $env(SYNTH_OPTIONS) : "-goal speed"}]

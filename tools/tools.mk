@@ -65,13 +65,13 @@ ELAB_RISK_RUN = $(GATESYN) --run-record $(BUILD)/elab-risk/run.json lint --top $
   --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) -f $(RISK_RTL_F)
 
 SYNTH_TOP_UNITS := u_reset_sync u_ingress u_recip u_fairvalue u_inventory u_constraint u_decision u_config
-SYNTH_RUN = SYNTH_TOP=$(TOP) SYNTH_RTL_F=$(RTL_F) SYNTH_SDC=$(SDC_FILE) SYNTH_OUT=$(BUILD)/synth \
+SYNTH_RUN = SYNTH_TOP=$(TOP) SYNTH_RTL_F=$(RTL_F) SYNTH_SDC="$(SDC_FILE) $(BLOCK_SDC_FILE)" SYNTH_OUT=$(BUILD)/synth \
   SYNTH_UNITS="$(SYNTH_TOP_UNITS)" \
   SYNTH_LIBS="$(WC_LIB_FILES) $(MACRO_LIB_FILES)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
   SYNTH_THREADS=$(THREADS) $(GATESYN) --run-record $(BUILD)/synth/run.json tools/synth.tcl
 
 BOOK_SYNTH_UNITS := u_reset_sync u_intake u_orders u_levels u_publish u_config
-BOOK_SYNTH_RUN = SYNTH_TOP=$(BOOK_TOP) SYNTH_RTL_F=$(BOOK_RTL_F) SYNTH_SDC=$(SDC_FILE) SYNTH_OUT=$(BUILD)/synth-book \
+BOOK_SYNTH_RUN = SYNTH_TOP=$(BOOK_TOP) SYNTH_RTL_F=$(BOOK_RTL_F) SYNTH_SDC="$(SDC_FILE) $(BLOCK_SDC_FILE)" SYNTH_OUT=$(BUILD)/synth-book \
   SYNTH_UNITS="$(BOOK_SYNTH_UNITS)" \
   SYNTH_LIBS="$(WC_LIB_FILES) $(MACRO_LIB_FILES)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
   SYNTH_THREADS=$(THREADS) $(GATESYN) --run-record $(BUILD)/synth-book/run.json tools/synth.tcl
@@ -80,13 +80,13 @@ ELAB_OE_RUN = $(GATESYN) --run-record $(BUILD)/elab-oe/run.json lint --top $(OE_
   --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) -f $(OE_RTL_F)
 
 RISK_SYNTH_UNITS := u_reset_sync u_intake u_limits u_state u_output u_config
-RISK_SYNTH_RUN = SYNTH_TOP=$(RISK_TOP) SYNTH_RTL_F=$(RISK_RTL_F) SYNTH_SDC=$(SDC_FILE) SYNTH_OUT=$(BUILD)/synth-risk \
+RISK_SYNTH_RUN = SYNTH_TOP=$(RISK_TOP) SYNTH_RTL_F=$(RISK_RTL_F) SYNTH_SDC="$(SDC_FILE) $(BLOCK_SDC_FILE)" SYNTH_OUT=$(BUILD)/synth-risk \
   SYNTH_UNITS="$(RISK_SYNTH_UNITS)" \
   SYNTH_LIBS="$(WC_LIB_FILES) $(MACRO_LIB_FILES)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
   SYNTH_THREADS=$(THREADS) $(GATESYN) --run-record $(BUILD)/synth-risk/run.json tools/synth.tcl
 
 OE_SYNTH_UNITS := u_reset_sync u_orders u_sendq u_tx u_buffers u_rx u_decode u_session u_config
-OE_SYNTH_RUN = SYNTH_TOP=$(OE_TOP) SYNTH_RTL_F=$(OE_RTL_F) SYNTH_SDC=$(SDC_FILE) SYNTH_OUT=$(BUILD)/synth-oe \
+OE_SYNTH_RUN = SYNTH_TOP=$(OE_TOP) SYNTH_RTL_F=$(OE_RTL_F) SYNTH_SDC="$(SDC_FILE) $(BLOCK_SDC_FILE)" SYNTH_OUT=$(BUILD)/synth-oe \
   SYNTH_UNITS="$(OE_SYNTH_UNITS)" \
   SYNTH_LIBS="$(WC_LIB_FILES) $(MACRO_LIB_FILES)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
   SYNTH_THREADS=$(THREADS) $(GATESYN) --run-record $(BUILD)/synth-oe/run.json tools/synth.tcl
