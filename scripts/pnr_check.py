@@ -17,6 +17,8 @@ PORT_LINE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)
 DELAY_LINE = re.compile(r"^set_(input|output)_delay \S+ -clock \[get_clocks \{\w+\}\] (-min|-max) -add_delay "
                         r"\[get_ports \{([^{}]+)\}\]$")
 CLOCK_LINE = re.compile(r"^create_clock .*\[get_ports \{([^{}]+)\}\]$")
+ASYNC_PIN = re.compile(r"\.(?:RESETN|SETN)\s*\(")
+ASYNC_CHECKS = ("recovery", "removal")
 
 
 class ReportError(Exception):
@@ -49,10 +51,19 @@ def read_summary(path):
     return values
 
 
-# Keep the row of least slack, one per path group
-def read_worst_path(path):
+# Count the asynchronous clear and set pins that the routed netlist connects
+def count_async_pins(netlist):
+    return sum(len(ASYNC_PIN.findall(line)) for line in read_lines(netlist))
+
+
+# Keep the row of least slack, one per path group. A report of the asynchronous checks may
+# hold no path only where the netlist has no asynchronous pin to check.
+def read_worst_path(path, empty_allowed=False):
     worst = None
-    for line in read_lines(path):
+    lines = read_lines(path)
+    if empty_allowed and [line.strip() for line in lines if line.strip()] == ["No paths found."]:
+        return None
+    for line in lines:
         if not line.strip() or re.fullmatch(r"Startpoint\s+Endpoint\s+Slack|-+", line):
             continue
         match = PATH_ROW.match(line)
@@ -169,7 +180,9 @@ def check_unit(pnr_dir, unit):
     summary = read_summary(reports / "6_corners.rpt")
     drc = count_drc(reports / "5_route_drc.rpt")
     undelayed = count_undelayed_ports(results / "6_final.v", results / "6_final.sdc", unit)
-    paths = {(check, corner): read_worst_path(reports / f"6_{check}_{corner}.rpt")
+    async_pins = count_async_pins(results / "6_final.v")
+    paths = {(check, corner): read_worst_path(reports / f"6_{check}_{corner}.rpt",
+                                              check in ASYNC_CHECKS and not async_pins)
              for check in CHECKS for corner in CORNERS}
     equiv = read_equivalence(unit_dir / "equiv")
     seconds = read_seconds(unit_dir)
@@ -181,15 +194,20 @@ def check_unit(pnr_dir, unit):
         misses.append(f"{drc} router DRC violations")
     if undelayed:
         misses.append(f"{undelayed} ports without separate minimum and maximum delays")
-    for (check, corner), (slack, start, end) in paths.items():
+    for (check, corner), path in paths.items():
+        if path is None:
+            continue
+        slack, start, end = path
         if slack < 0:
             misses.append(f"{check} at {corner} {slack:.2f} ps from {start} to {end}")
     misses += equivalence_misses(equiv, unit)
 
-    slacks = " ".join(f"{check} {corner} {paths[(check, corner)][0]:.2f}"
+    slacks = " ".join(f"{check} {corner} " + ("none" if paths[(check, corner)] is None
+                                               else f"{paths[(check, corner)][0]:.2f}")
                       for corner in CORNERS for check in CHECKS)
     print(f"pnr_check: {unit}: {summary['cells']} cells, {summary['area']:.1f} um2, "
-          f"{summary['unrouted']} unrouted, {drc} DRC, {undelayed} ports without delays, {slacks} ps, "
+          f"{summary['unrouted']} unrouted, {drc} DRC, {undelayed} ports without delays, "
+          f"{async_pins} asynchronous pins, {slacks} ps, "
           f"{'equivalent' if equiv['equal'] else 'not equivalent'} at exit {equiv['run_exit']} "
           f"({equiv['compared']} of {equiv['comparable']} points), {seconds} s")
     return misses
