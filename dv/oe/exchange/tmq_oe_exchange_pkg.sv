@@ -287,6 +287,21 @@ package tmq_oe_exchange_pkg;
     return frame;
   endfunction
 
+  // Replace the TCP options of a frame built without any by the given list, a multiple of 4 bytes
+  function automatic byte_q with_options(byte_q frame, byte_q options);
+    byte_q result;
+    int unsigned ip_length = get_be(frame, 16, 2);
+    int unsigned tcp_header = TCP_BYTES + options.size();
+    for (int unsigned i = 0; i < HEADER_BYTES; i++) result.push_back(frame[i]);
+    foreach (options[i]) result.push_back(options[i]);
+    for (int unsigned i = HEADER_BYTES; i < ETH_BYTES + ip_length; i++) result.push_back(frame[i]);
+    put_be(result, 16, 2, 32'(ip_length + options.size()));
+    result[46] = 8'(tcp_header / 4) << 4;
+    refresh_checksums(result);
+    while (result.size() < MIN_FRAME_BYTES) result.push_back(8'h00);
+    return result;
+  endfunction
+
   // Recompute both checksums of a frame after a field was changed
   function automatic void refresh_checksums(ref byte_q frame);
     int unsigned ip_length;
@@ -1300,6 +1315,12 @@ package tmq_oe_exchange_pkg;
     bit          overlap_next[MAX_SESSIONS];
     bit          out_of_order_next[MAX_SESSIONS];
 
+    // Option list of the SYN-ACK in place of the lone MSS option, a window cap (-1 for none),
+    // and a pure ACK repeated every so many cycles (0 for none)
+    byte_q       syn_options[MAX_SESSIONS];
+    int          window_limit[MAX_SESSIONS];
+    int unsigned ack_interval[MAX_SESSIONS];
+
     // TCP state per session
     peer_state_e state[MAX_SESSIONS];
     bit [31:0]   iss[MAX_SESSIONS];
@@ -1363,6 +1384,7 @@ package tmq_oe_exchange_pkg;
     protected longint      time_wait_due[MAX_SESSIONS];
     protected longint      next_read[MAX_SESSIONS];
     protected longint      last_sent[MAX_SESSIONS];
+    protected longint      repeat_ack_due[MAX_SESSIONS];
 
     // Frames towards the block and the one on the port
     protected byte_q       rx_frames[$];
@@ -1382,6 +1404,9 @@ package tmq_oe_exchange_pkg;
         refuse_syn[s] = 1'b0;
         state[s] = PEER_LISTEN;
         rst_now[s] = RST_NONE;
+        window_limit[s] = -1;
+        ack_interval[s] = 0;
+        repeat_ack_due[s] = 0;
       end
     endfunction
 
@@ -1425,6 +1450,7 @@ package tmq_oe_exchange_pkg;
       int unsigned free;
       if (window_closed[s]) return 0;
       free = rx_buffer_bytes[s] > used ? rx_buffer_bytes[s] - used : 0;
+      if (window_limit[s] >= 0 && free > 32'(window_limit[s])) free = 32'(window_limit[s]);
       return free > MAX_WINDOW ? MAX_WINDOW : free;
     endfunction
 
@@ -1436,7 +1462,9 @@ package tmq_oe_exchange_pkg;
       if ((flags & FLAG_RST) != 0 && (flags & FLAG_ACK) == 0) window = 0;
       if (payload.size() != 0) flags |= FLAG_PSH;
       frame = build_frame(client_mac[s], exchange_mac[s], exchange_ip[s], client_ip[s], exchange_port[s],
-                          client_port[s], ip_id[s], 8'd64, seq, ack, flags, 16'(window), mss_option, payload);
+                          client_port[s], ip_id[s], 8'd64, seq, ack, flags, 16'(window),
+                          syn_options[s].size() != 0 ? 0 : mss_option, payload);
+      if (mss_option != 0 && syn_options[s].size() != 0) frame = with_options(frame, syn_options[s]);
       ip_id[s]++;
       note_exchange_segment(s, seq, ack, flags, payload.size(), 16'(window));
       if ((flags & FLAG_ACK) != 0) begin
@@ -1844,6 +1872,10 @@ package tmq_oe_exchange_pkg;
         end
       end
       if (!synced) return;
+      if (ack_interval[s] != 0 && now >= repeat_ack_due[s]) begin
+        send_ack(s);
+        repeat_ack_due[s] = now + longint'(ack_interval[s]);
+      end
       if (syn_on_established[s] != 0) begin
         if (syn_on_established[s] == 1) send_segment(s, snd_nxt[s], rcv_nxt[s], FLAG_SYN | FLAG_ACK, none, exchange_mss[s]);
         else send_segment(s, iss[s], rcv_nxt[s], FLAG_SYN | FLAG_ACK, none, exchange_mss[s]);
