@@ -939,6 +939,7 @@ module tmq_oe_tb;
   `include "tmq_oe_tests_targets.svh"
   `include "tmq_oe_tests_tcp.svh"
   `include "tmq_oe_tests_findings.svh"
+  `include "tmq_oe_tests_stream.svh"
 
   `undef OE_TEST
 
