@@ -727,8 +727,9 @@ meets the update at a fixed offset from u.
    * - Stale book update or dropped replay entering in cycle u
      - Replay bit of the instrument set at the end of u+3.
    * - Starvation tick
-     - In cycles 2049 + 256 n for n = 0, 1, 2 and so on. Marks counted from the next cycle,
-       and seen by the scanner and the ack path from the cycle after that.
+     - In cycles T = 2049 + 256 n for n = 0, 1, 2 and so on. Marks count from T+1, so a
+       scanner visit that begins in T+1 or later takes the marked sides, and the ack path and
+       the try of a picked side see the mark from T+2.
    * - POS_LOAD write handshake in cycle p
      - In the snapshot of every update with u >= p+1.
    * - POS_READ write handshake in cycle p
@@ -1276,7 +1277,8 @@ update resolved in cycle t (counted from reset) with token_depth D and s = 2^tok
 j-th token of the decision (j = 1 for the first side that takes one, 2 for the second) is
 available when D = 0, or when D >= j and F - t <= (D - j) * s. Every resolution writes the bucket
 of its instrument back as max(F, t) + taken * s, with taken = 0 when D = 0. A commit that
-changes token_shift while tokens are outstanding rescales the outstanding deficit.
+changes token_shift keeps F, so the outstanding deficit in tokens, (F - t) / s, follows the new
+s.
 
 The engine holds F and t in CFG.time_bits (48) bits, which wrap. A bucket that no resolution has
 written for 2^(time_bits-2) cycles counts as full, so a long idle time never wraps into an empty
@@ -1381,10 +1383,9 @@ hold:
 * no side is live, in flight or owed,
 * the direct queue, the release queue and the output register are empty.
 
-Decisions resolved after cycle d are no longer killed, and nothing that the kill would stop
-can happen between that first cycle and d, because no side is live or in flight. Once the kill has drained, no side is
-live. Replay bits that were cleared by killed replays stay clear, so an instrument quotes again
-at its next book update or replay.
+Decisions resolved in d or earlier are killed, and those resolved after d are not. Once the
+kill has drained, no side is live. Replay bits that were cleared by killed replays stay clear,
+so an instrument quotes again at its next book update or replay.
 
 Position commands
 ~~~~~~~~~~~~~~~~~
@@ -1409,8 +1410,10 @@ Counters
 ~~~~~~~~
 
 Each counter is 32 bits wide and wraps. An event is visible to a read handshaked 2 or more
-cycles after the cycle in which the unit reports it, and outcomes are reported at the
-resolution in cycle u+21, so read counters after the engine has been idle for 40 cycles (no
+cycles after the cycle in which it is reported. Book updates and replays are reported in their
+entry cycle u, gaps and dropped replays in u+3, request, ack and fill handshakes in the cycle
+after the handshake, and outcomes (u+22) and the other events of the decision unit in the cycle
+after their resolution. Read counters after the engine has been idle for 40 cycles (no
 handshake on any stream and no replay entering). When idle, accepted plus replays equals the
 sum of the nine outcome counters. Counter i is at address 0x100 + 4 * i.
 
