@@ -2076,8 +2076,9 @@ Builder registers
 The AXI4-Lite slave runs on ``clk`` with 32-bit data and a 12-bit byte address. Use
 word-aligned addresses. ``s_axi_awprot``, ``s_axi_arprot`` and ``s_axi_wstrb`` are ignored, so
 every write writes the whole word. The slave takes one write at a time, with the address and
-data accepted together in one cycle, and one read at a time. A read's data is valid no
-earlier than the cycle after its address handshake. Registers of the builder:
+data accepted together in one cycle, and one read at a time. A read returns the value that the
+register holds in the cycle after its address handshake, and its data is valid no earlier than
+that cycle. Registers of the builder:
 
 .. list-table::
    :header-rows: 1
@@ -3012,8 +3013,9 @@ Gate registers
 The AXI4-Lite slave runs on ``clk`` with 32-bit data and a 12-bit byte address. Use
 word-aligned addresses. ``s_axi_awprot``, ``s_axi_arprot`` and ``s_axi_wstrb`` are ignored, so
 every write writes the whole word. The slave takes one write at a time, with the address and
-data accepted together in one cycle, and one read at a time. A read's data is valid no earlier
-than the cycle after its address handshake. Registers of the gate:
+data accepted together in one cycle, and one read at a time. A read returns the value that the
+register holds in the cycle after its address handshake, and its data is valid no earlier than
+that cycle. Registers of the gate:
 
 .. list-table::
    :header-rows: 1
@@ -4464,7 +4466,10 @@ address. It takes one write and one read at a time, and every access is a whole 
 protection and address bits 1:0 are ignored). The port opens one cycle after reset ends. Every
 register resets to 0, so after reset nothing is enabled and every timer setting is 0. A read
 returns OKAY unless the table says otherwise, and a write to a read-only register or to an
-undefined address is ignored with OKAY. Undefined addresses read 0 with OKAY.
+undefined address is ignored with OKAY. Undefined addresses read 0 with OKAY. A read returns
+STATUS, IRQ_STATUS, SW_RX_STATUS, SW_RX_DATA and the session registers STATE to RETRANSMISSIONS
+as they are in its address handshake cycle, and every other register as it is in the cycle
+after.
 
 Global registers
 ^^^^^^^^^^^^^^^^
