@@ -4137,6 +4137,10 @@ Timers
 Every timer counts ticks. A tick is TICK_DIVIDER cycles of ``clk``, and with TICK_DIVIDER 0 no
 tick occurs and every timer stands still.
 
+A timer takes its setting when it starts or reloads, so a changed setting governs from the
+timer's next start. The retransmission timeout takes RTO_INITIAL at CONNECT and at every ACK
+that advances snd_una, and RTO_MAX at each doubling.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80
@@ -4221,8 +4225,8 @@ in this order of the drop reason that is counted for the first that fails.
      - The TCP checksum fails
    * - 6
      - NO_SESSION
-     - No session's peer IP, peer port and local port match and the session is not in CLOSED
-       (a frame for a session in CLOSED is answered with an RST instead, `Segment processing`_)
+     - No session's peer IP, peer port and local port match, or the session that matches is
+       CLOSED (such a frame is also answered with an RST, `Segment processing`_)
    * - 7
      - MAC_ERROR
      - The error flag is set on the last beat
@@ -4301,8 +4305,9 @@ ends no later than cycle ``instruments`` + 16 after the release, when STATUS bit
 * While ``rst_ni`` is low and until the sweep has ended, ``req_ready_o`` and ``verdict_ready_o``
   are low, ``ack_valid_o``, ``fill_valid_o`` and ``mac_tx_valid_o`` are low, and every received
   frame is dropped without being counted.
-* The AXI slave answers from cycle 3 after the release, once the synchronized reset has ended.
-  Reads return normally during the sweep.
+* Counting the first cycle after the rising edge of ``rst_ni`` as cycle 0, no AXI ready is high
+  before cycle 2. ``s_axi_arready`` is high from cycle 2 while no read is waiting, and a write
+  held valid through reset is accepted in cycle 3. Reads return normally during the sweep.
   An instrument write or a session command during the sweep gets SLVERR and does nothing.
   Other registers can be written.
 * Every session is CLOSED with its sweep ended, every register is 0, and every counter is 0.
