@@ -493,7 +493,7 @@ coverage-engine:
 	@status=0; \
 	  TMQ_SIM="$(BUILD)/coverage/obj/V$(TB_TOP)" TMQ_SIM_RANDOM_ARGS= TMQ_TEST_DIR=$(BUILD)/coverage/logs \
 	  TMQ_SIM_ARGS="+verilator+seed+{seed} +verilator+rand+reset+2 +verilator+coverage+file+$(BUILD)/coverage/{test}_{seed}.dat" \
-	  $(PYTHON) dv/run_tests.py || status=1; \
+	  $(PYTHON) dv/run_tests.py --build coverage || status=1; \
 	  verilator_coverage --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/*.dat; \
 	  verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/*.dat > /dev/null; \
 	  $(PYTHON) scripts/coverage.py --block engine $(BUILD)/coverage/coverage.info $(BUILD)/coverage/*.dat | tee $(BUILD)/coverage/summary.txt || status=1; \
@@ -526,10 +526,10 @@ coverage-book:
 	@status=0; \
 	  TMQ_SIM="$(BUILD)/coverage-book/obj/V$(BOOK_TB_TOP)" TMQ_SIM_RANDOM_ARGS= TMQ_TEST_DIR=$(BUILD)/coverage-book/logs \
 	  TMQ_SIM_ARGS="$(BOOK_COVERAGE_ARGS)" \
-	  $(PYTHON) dv/run_tests.py --list $(BUILD)/coverage-book/default.list || status=1; \
+	  $(PYTHON) dv/run_tests.py --build coverage --list $(BUILD)/coverage-book/default.list || status=1; \
 	  TMQ_SIM="$(BUILD)/coverage-book/obj-small/V$(BOOK_TB_TOP)" TMQ_SIM_RANDOM_ARGS= TMQ_SIM_SMALL_ARGS= \
 	  TMQ_TEST_DIR=$(BUILD)/coverage-book/logs-small TMQ_SIM_ARGS="$(BOOK_COVERAGE_ARGS)" \
-	  $(PYTHON) dv/run_tests.py --list $(BUILD)/coverage-book/small.list || status=1; \
+	  $(PYTHON) dv/run_tests.py --build coverage --list $(BUILD)/coverage-book/small.list || status=1; \
 	  verilator_coverage --write-info $(BUILD)/coverage-book/coverage.info $(BUILD)/coverage-book/*.dat; \
 	  verilator_coverage --annotate $(BUILD)/coverage-book/annotated $(BUILD)/coverage-book/*.dat > /dev/null; \
 	  $(PYTHON) scripts/coverage.py --block book $(BUILD)/coverage-book/coverage.info $(BUILD)/coverage-book/*.dat | tee $(BUILD)/coverage-book/summary.txt || status=1; \
@@ -561,11 +561,11 @@ coverage-risk:
 	@status=0; \
 	  TMQ_SIM="$(BUILD)/coverage-risk/obj/V$(RISK_TB_TOP)" TMQ_SIM_RANDOM_ARGS= TMQ_TEST_DIR=$(BUILD)/coverage-risk/logs \
 	  TMQ_SIM_ARGS="$(RISK_COVERAGE_ARGS)" \
-	  $(PYTHON) dv/run_tests.py --list $(BUILD)/coverage-risk/default.list || status=1; \
+	  $(PYTHON) dv/run_tests.py --build coverage --list $(BUILD)/coverage-risk/default.list || status=1; \
 	  if [ -s $(BUILD)/coverage-risk/small.list ]; then \
 	    TMQ_SIM="$(BUILD)/coverage-risk/obj-small/V$(RISK_TB_TOP)" TMQ_SIM_RANDOM_ARGS= TMQ_SIM_SMALL_ARGS= \
 	    TMQ_TEST_DIR=$(BUILD)/coverage-risk/logs-small TMQ_SIM_ARGS="$(RISK_COVERAGE_ARGS)" \
-	    $(PYTHON) dv/run_tests.py --list $(BUILD)/coverage-risk/small.list || status=1; \
+	    $(PYTHON) dv/run_tests.py --build coverage --list $(BUILD)/coverage-risk/small.list || status=1; \
 	  fi; \
 	  verilator_coverage --write-info $(BUILD)/coverage-risk/coverage.info $(BUILD)/coverage-risk/*.dat; \
 	  verilator_coverage --annotate $(BUILD)/coverage-risk/annotated $(BUILD)/coverage-risk/*.dat > /dev/null; \
@@ -591,7 +591,7 @@ coverage-oe:
 	@status=0; \
 	  TMQ_SIM="$(BUILD)/coverage-oe/obj/V$(OE_TB_TOP)" TMQ_SIM_RANDOM_ARGS= TMQ_TEST_DIR=$(BUILD)/coverage-oe/logs \
 	  TMQ_SIM_ARGS="$(OE_COVERAGE_ARGS)" \
-	  $(PYTHON) dv/run_tests.py --list dv/oe/tests.list || status=1; \
+	  $(PYTHON) dv/run_tests.py --build coverage --list dv/oe/tests.list || status=1; \
 	  verilator_coverage --write-info $(BUILD)/coverage-oe/coverage.info $(BUILD)/coverage-oe/*.dat; \
 	  verilator_coverage --annotate $(BUILD)/coverage-oe/annotated $(BUILD)/coverage-oe/*.dat > /dev/null; \
 	  $(PYTHON) scripts/coverage.py --block oe $(BUILD)/coverage-oe/coverage.info $(BUILD)/coverage-oe/*.dat | tee $(BUILD)/coverage-oe/summary.txt || status=1; \

@@ -48,18 +48,25 @@ def read_list(path):
     return tests
 
 
-def read_known(path):
-    """Return {name or name:seed: reason}."""
+BUILDS = ("sim", "coverage")
+
+
+def read_known(path, build):
+    """Return {name or name:seed: reason} for the lines that name this build."""
     known = {}
     if not os.path.exists(path):
         return known
     with open(path, encoding="utf-8") as handle:
-        for line in handle:
+        for number, line in enumerate(handle, 1):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            key, _, reason = line.partition(" ")
-            known[key] = reason.strip()
+            words = line.split(None, 2)
+            if len(words) < 3 or words[1] not in BUILDS:
+                raise ValueError(f"{path}:{number}: expected 'name[:seed] build reason' "
+                                 f"with build one of {', '.join(BUILDS)}")
+            if words[1] == build:
+                known[words[0]] = words[2]
     return known
 
 
@@ -123,6 +130,8 @@ def main():
     parser.add_argument("names", nargs="*", help="run only these tests")
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
+    parser.add_argument("--build", choices=BUILDS, default="sim",
+                        help="build being run: only known failures listed for it are excused")
     parser.add_argument("-j", "--jobs", type=int,
                         default=int(os.environ.get("TMQ_SIM_JOBS", os.cpu_count() or 1)))
     args = parser.parse_args()
@@ -139,7 +148,12 @@ def main():
         print("no test selected")
         print("0 passed, 1 failed")
         return 1
-    known = read_known(args.known)
+    try:
+        known = read_known(args.known, args.build)
+    except ValueError as error:
+        print(error)
+        print(f"0 passed, {len(tests)} failed")
+        return 1
     log_dir = os.path.abspath(os.environ.get("TMQ_TEST_DIR",
                                              os.path.join(ROOT, "build", "test", "top")))
     os.makedirs(log_dir, exist_ok=True)
@@ -199,7 +213,8 @@ def main():
 
     passed, failed, known_failed = counts["passed"], counts["failed"], counts["known"]
     if known_failed:
-        print(f"{known_failed} of the failures are known and listed in {args.known}")
+        print(f"{known_failed} of the failures are known and listed in {args.known} "
+              f"for the {args.build} build")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == known_failed else 1
 
