@@ -849,14 +849,15 @@ module tmq_oe_tb;
 
   // Random traffic over instruments [0, count), keeping one request a side in flight
   task automatic random_traffic(input int unsigned total, input int instruments,
-                                input int unsigned gap_max = 3, input bit break_rule = 1'b0);
+                                input int unsigned gap_max = 3, input bit break_rule = 1'b0,
+                                input int unsigned tries_per_request = 200);
     int unsigned sent = 0;
     int unsigned tries = 0;
     int          instrument;
     int          side;
     int          slot;
     int          kind;
-    while (sent < total && tries < total * 200) begin
+    while (sent < total && tries < total * tries_per_request) begin
       tries++;
       instrument = $urandom_range(0, instruments - 1);
       side = $urandom_range(0, 1);

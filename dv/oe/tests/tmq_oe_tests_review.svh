@@ -94,8 +94,12 @@
     exchange.partial_percent = 100;
     u_ack_sink.hold();
     u_fill_sink.hold();
+
+    // Let the traffic outlast the hold, because the request port stays closed once the held
+    // reports have used up the report FIFO, and how many requests get in before then depends
+    // on the random traffic and the exchange's answers
     fork
-      random_traffic(60, 64);
+      random_traffic(60, 64, 3, 1'b0, 1000);
     join_none
     step(20000);
     note("report ports open again");

@@ -383,5 +383,4 @@ and each names the make target that measured it.
 | A session in SYN_SENT accepts a SYN-ACK that arrives before its SYN has gone out. | Only a duplicate SYN-ACK of an earlier connection with the same ports can do this. The session proof rules it out by an assumption. |
 | The order-entry receive unit counts RX_FRAMES and RX_BYTES when a frame passes its checks, so a segment that the session then drops (an ACK beyond snd_max) is still counted. It reads the MSS option only as the first option of a SYN-ACK. | The interface specification counts committed bytes in RX_BYTES. Peers put the MSS option first in practice. |
 | The decoder's record of an inbound protocol error (type and length) is not readable by software. | Software sees the error as the session's last error and in the PROTOCOL_ERRORS counter. |
-| The order-entry test `oe_review_o5` fails in the coverage build: its random traffic phase stops one request short of its 60. It passes in the simulator's runs of `make test`, and it is listed in `dv/known_failures.txt`. | The cause has not been found. The case it reproduces (an unacceptable segment answered with an ACK, and the window update) is reached in both runs. |
 | The checker that states the order-entry proofs' properties as concurrent assertions (`dv/oe/tb/tmq_oe_formal_props.sv`) is bound only in the simulator's top-level runs, not in the coverage build. | In the coverage build its snd_max check failed early in most tests, which was not analysed. |
