@@ -30,22 +30,35 @@ module tmq_oe_buffers
     input logic [RX_RING_W-1:0] rx_write_address_i,
     input logic [   WORD_W-1:0] rx_write_data_i,
 
-    input  logic                 rx_read_i,
-    input  logic [SESSION_W-1:0] rx_read_session_i,
-    input  logic [RX_RING_W-1:0] rx_read_address_i,
-    output logic [   WORD_W-1:0] rx_read_data_o
+    input  logic                                 rx_read_i,
+    input  logic [    SESSION_W-1:0]             rx_read_session_i,
+    input  logic [    RX_RING_W-1:0]             rx_read_address_i,
+    output logic [RX_READ_WORDS-1:0][WORD_W-1:0] rx_read_data_o
 );
 
   localparam int unsigned SESSIONS = CFG.sessions;
   localparam int unsigned TX_DEPTH = SESSIONS * TX_RING_WORDS;
   localparam int unsigned RX_DEPTH = SESSIONS * RX_RING_WORDS;
   localparam int unsigned TX_AW = $clog2(TX_DEPTH);
-  localparam int unsigned RX_AW = $clog2(RX_DEPTH);
+  // Receive banks by word address, enough that one read returns consecutive words
+  localparam int unsigned RX_BANKS = 2 ** $clog2(RX_READ_WORDS);
+  localparam int unsigned RX_BANK_W = $clog2(RX_BANKS);
+  localparam int unsigned RX_ROW_W = RX_RING_W - RX_BANK_W;
+  localparam int unsigned RX_BANK_DEPTH = RX_DEPTH / RX_BANKS;
+  localparam int unsigned RX_BANK_AW = $clog2(RX_BANK_DEPTH);
 
-  logic [TX_AW-1:0] tx_write_address;
-  logic [TX_AW-1:0] tx_read_address;
-  logic [RX_AW-1:0] rx_write_address;
-  logic [RX_AW-1:0] rx_read_address;
+  typedef logic [RX_BANK_W-1:0] bank_t;
+  typedef logic [RX_ROW_W-1:0] row_t;
+
+  logic  [     TX_AW-1:0]                 tx_write_address;
+  logic  [     TX_AW-1:0]                 tx_read_address;
+  bank_t                                  rx_write_bank;
+  logic  [RX_BANK_AW-1:0]                 rx_write_address;
+  bank_t                                  rx_read_first;
+  row_t                                   rx_read_row;
+  bank_t                                  rx_read_first_q;
+  logic  [  RX_BANKS-1:0][RX_BANK_AW-1:0] rx_read_address;
+  logic  [  RX_BANKS-1:0][    WORD_W-1:0] rx_bank_data;
 
   // Check the sizes the addressing relies on
   if (SESSIONS < 1 || SESSIONS > MAX_SESSIONS) begin : g_sessions_check
@@ -56,10 +69,10 @@ module tmq_oe_buffers
   begin : g_tx_ring_check
     $error("tmq_oe_buffers: tx_ring_bytes must be a power of two of at least 16");
   end
-  if (RX_RING_WORDS < 2 || (1 << RX_RING_W) != RX_RING_WORDS ||
+  if (RX_RING_WORDS < 2 * RX_BANKS || (1 << RX_RING_W) != RX_RING_WORDS ||
       RX_RING_WORDS * 8 != CFG.rx_ring_bytes)
   begin : g_rx_ring_check
-    $error("tmq_oe_buffers: rx_ring_bytes must be a power of two of at least 16");
+    $error("tmq_oe_buffers: rx_ring_bytes must be a power of two of at least 64");
   end
 
   // Place each session's ring above the one before it
@@ -67,10 +80,6 @@ module tmq_oe_buffers
       TX_AW'(tx_write_address_i);
   assign tx_read_address  = TX_AW'(tx_read_session_i) * TX_AW'(TX_RING_WORDS) +
       TX_AW'(tx_read_address_i);
-  assign rx_write_address = RX_AW'(rx_write_session_i) * RX_AW'(RX_RING_WORDS) +
-      RX_AW'(rx_write_address_i);
-  assign rx_read_address  = RX_AW'(rx_read_session_i) * RX_AW'(RX_RING_WORDS) +
-      RX_AW'(rx_read_address_i);
 
   tmq_ram_1r1w #(
       .DEPTH(TX_DEPTH),
@@ -85,18 +94,51 @@ module tmq_oe_buffers
       .rdata_o(tx_read_data_o)
   );
 
-  tmq_ram_1r1w #(
-      .DEPTH(RX_DEPTH),
-      .WIDTH(WORD_W)
-  ) u_rx_ram (
-      .clk    (clk),
-      .we_i   (rx_write_i),
-      .waddr_i(rx_write_address),
-      .wdata_i(rx_write_data_i),
-      .re_i   (rx_read_i),
-      .raddr_i(rx_read_address),
-      .rdata_o(rx_read_data_o)
-  );
+  // Split a receive word address into its bank and the row within the bank
+  assign rx_write_bank = bank_t'(rx_write_address_i);
+  assign rx_write_address = RX_BANK_AW'(rx_write_session_i) *
+      RX_BANK_AW'(RX_RING_WORDS / RX_BANKS) + RX_BANK_AW'(rx_write_address_i >> RX_BANK_W);
+  assign rx_read_first = bank_t'(rx_read_address_i);
+  assign rx_read_row = row_t'(rx_read_address_i >> RX_BANK_W);
+
+  // Read the banks below the first word one row on, wrapping inside the session's ring
+  for (genvar bank = 0; bank < RX_BANKS; bank++) begin : g_rx_bank
+
+    row_t row;
+
+    if (bank == RX_BANKS - 1) begin : g_same_row
+      assign row = rx_read_row;
+    end else begin : g_next_row
+      assign row = bank_t'(bank) < rx_read_first ? rx_read_row + 1'b1 : rx_read_row;
+    end
+    assign rx_read_address[bank] = RX_BANK_AW'(rx_read_session_i) *
+        RX_BANK_AW'(RX_RING_WORDS / RX_BANKS) + RX_BANK_AW'(row);
+
+    tmq_ram_1r1w #(
+        .DEPTH(RX_BANK_DEPTH),
+        .WIDTH(WORD_W)
+    ) u_rx_ram (
+        .clk    (clk),
+        .we_i   (rx_write_i && rx_write_bank == bank_t'(bank)),
+        .waddr_i(rx_write_address),
+        .wdata_i(rx_write_data_i),
+        .re_i   (rx_read_i),
+        .raddr_i(rx_read_address[bank]),
+        .rdata_o(rx_bank_data[bank])
+    );
+
+  end
+
+  // Put the words back in address order
+  always_ff @(posedge clk) begin
+    if (rx_read_i) begin
+      rx_read_first_q <= rx_read_first;
+    end
+  end
+
+  for (genvar word = 0; word < RX_READ_WORDS; word++) begin : g_rx_word
+    assign rx_read_data_o[word] = rx_bank_data[bank_t'(rx_read_first_q+bank_t'(word))];
+  end
 
   // Word addresses fill their width, so only a session can fall outside the RAM
   assert property (@(posedge clk) disable iff (!rst_ni)

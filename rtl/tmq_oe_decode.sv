@@ -22,10 +22,10 @@ module tmq_oe_decode
     output logic          [SESSIONS-1:0]            idle_o,
     output logic                                    sw_written_o,
 
-    output logic                 ring_read_o,
-    output logic [SESSION_W-1:0] ring_session_o,
-    output logic [   RING_W-1:0] ring_address_o,
-    input  logic [   WORD_W-1:0] ring_data_i,
+    output logic                                 ring_read_o,
+    output logic [    SESSION_W-1:0]             ring_session_o,
+    output logic [       RING_W-1:0]             ring_address_o,
+    input  logic [RX_READ_WORDS-1:0][WORD_W-1:0] ring_data_i,
 
     output logic    answer_valid_o,
     input  logic    answer_ready_i,
@@ -76,12 +76,16 @@ module tmq_oe_decode
   logic          [     BURST_W-1:0] burst_left_q;
 
   // Read and decode stages
+  length_t                          span             [SESSIONS];
+  logic          [    SESSIONS-1:0] finished_pick;
   logic                             read_valid_q;
   session_t                         read_session_q;
   index_t                           read_index_q;
+  length_t                          read_span_q;
   logic                             decode_valid_q;
   session_t                         decode_session_q;
   index_t                           decode_index_q;
+  length_t                          decode_span_q;
 
   // Message in progress
   logic                             lock_valid_q;
@@ -89,9 +93,6 @@ module tmq_oe_decode
   index_t                           lock_end_q;
   length_t                          lock_left_q;
   length_t                          lock_words_q;
-  logic                             lock_software_q;
-  logic          [     WORD_W-1:16] header_q;
-  logic          [      WORD_W-1:0] middle_q;
 
   // Header decode
   logic          [      WORD_W-1:0] word;
@@ -108,6 +109,7 @@ module tmq_oe_decode
   logic                             is_heartbeat;
   index_t                           committed_span;
   logic                             whole;
+  logic                             read_whole;
   logic                             answer_free;
   logic          [FIFO_COUNT_W-1:0] fifo_free;
 
@@ -117,6 +119,7 @@ module tmq_oe_decode
   logic                             error;
   logic                             finish;
   length_t                          finish_words;
+  length_t                          accept_words;
   logic                             lock_start;
   logic                             set_need;
   logic                             set_wait_answer;
@@ -128,9 +131,11 @@ module tmq_oe_decode
   logic                             heartbeat;
 
   // Answer fields and outputs
-  logic          [     WORD_W-1:16] first_word;
   logic          [      WORD_W-1:0] second_word;
-  logic          [             7:0] answer_type;
+  // The zero bytes of an execution's last word are not checked
+  // verilator lint_off UNUSEDSIGNAL
+  logic          [      WORD_W-1:0] third_word;
+  // verilator lint_on UNUSEDSIGNAL
   answer_t                          answer_next;
   logic                             answer_valid_q;
   answer_t                          answer_q;
@@ -147,10 +152,15 @@ module tmq_oe_decode
   begin : g_ring_check
     $error("tmq_oe_decode: rx_ring_bytes must be a power of two of at least 128");
   end
+  if (RX_READ_WORDS * 8 < LEN_EXECUTED || RX_READ_WORDS * 8 < LEN_REPLACED) begin : g_read_check
+    $error("tmq_oe_decode: a ring read must hold the longest answer");
+  end
 
   // Find sessions with a word to read
   for (genvar s = 0; s < SESSIONS; s++) begin : g_wants
     assign available[s] = committed_i[s][3+:INDEX_W] - read_q[s];
+    assign span[s] = available[s] >= INDEX_W'(RX_READ_WORDS) ? length_t'(RX_READ_WORDS) :
+        length_t'(available[s]);
     assign wants[s] = !stopped_q[s] && !start_i[s] && available[s] != '0 &&
         available[s] >= INDEX_W'(need_q[s]) && !(wait_answer_q[s] && answer_valid_q) &&
         !(wait_fifo_q[s] && fifo_free < FIFO_COUNT_W'(need_q[s]));
@@ -164,7 +174,6 @@ module tmq_oe_decode
         available[s] < INDEX_W'(need_q[s])) &&
         !(read_valid_q && read_session_q == session_t'(s)) &&
         !(decode_valid_q && decode_session_q == session_t'(s)) &&
-        !(lock_valid_q && !lock_software_q && lock_session_q == session_t'(s)) &&
         !(answer_valid_q && answer_q.session == session_t'(s));
   end
 
@@ -224,22 +233,27 @@ module tmq_oe_decode
     end
   end
 
-  // Read the picked word
+  // Read the picked word and the words after it. How many of them are committed is taken in the
+  // pick cycle, because a word written in the read cycle would still read old.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
       read_session_q <= '0;
       read_index_q <= '0;
+      read_span_q <= '0;
       decode_valid_q <= 1'b0;
       decode_session_q <= '0;
       decode_index_q <= '0;
+      decode_span_q <= '0;
     end else begin
-      read_valid_q     <= pick_valid;
+      read_valid_q     <= pick_valid && finished_pick == '0;
       read_session_q   <= pick;
       read_index_q     <= read_q[pick];
+      read_span_q      <= span[pick];
       decode_valid_q   <= read_valid_q && !start_i[read_session_q];
       decode_session_q <= read_session_q;
       decode_index_q   <= read_index_q;
+      decode_span_q    <= read_span_q;
     end
   end
 
@@ -248,7 +262,7 @@ module tmq_oe_decode
   assign ring_address_o = read_index_q[RING_W-1:0];
 
   // Take only the word the session expects next
-  assign word = ring_data_i;
+  assign word = ring_data_i[0];
   assign session = decode_session_q;
   assign live     = decode_valid_q && !stopped_q[session] && !start_i[session] &&
       decode_index_q == process_q[session];
@@ -275,19 +289,22 @@ module tmq_oe_decode
     endcase
   end
 
-  // Check the room for the whole message
+  // Check the room for the whole message. An answer is taken in one cycle, so all its words
+  // must be in the read.
   assign committed_span = committed_i[session][3+:INDEX_W] - process_q[session];
   assign whole          = committed_span >= INDEX_W'(words);
+  assign read_whole     = decode_span_q >= words;
   assign answer_free    = !answer_valid_q || answer_ready_i;
 
   // Decide the word: accept it, replay it later, or stop the session. While another session's
-  // message is in progress, only words that leave whole in this cycle are taken.
+  // message is in progress, only messages that leave whole in this cycle are taken.
   always_comb begin
     accept          = 1'b0;
     reject          = 1'b0;
     error           = 1'b0;
     finish          = 1'b0;
     finish_words    = lock_words_q;
+    accept_words    = length_t'(1);
     lock_start      = 1'b0;
     set_need        = 1'b0;
     set_wait_answer = 1'b0;
@@ -298,24 +315,27 @@ module tmq_oe_decode
     heartbeat       = 1'b0;
     if (live) begin
       if (in_lock) begin
-        if (lock_software_q) begin
-          accept     = 1'b1;
-          fifo_write = 1'b1;
-          fifo_last  = lock_left_q == length_t'(1);
-          finish     = fifo_last;
-        end else if (lock_left_q != length_t'(1)) begin
-          accept = 1'b1;
+        accept     = 1'b1;
+        fifo_write = 1'b1;
+        fifo_last  = lock_left_q == length_t'(1);
+        finish     = fifo_last;
+      end else if (bad_length || (expected_words != '0 && words != expected_words)) begin
+        error = 1'b1;
+      end else if (is_answer) begin
+        if (!read_whole) begin
+          reject   = 1'b1;
+          set_need = 1'b1;
         end else if (answer_free) begin
-          accept      = 1'b1;
-          answer_load = 1'b1;
-          finish      = 1'b1;
+          accept       = 1'b1;
+          accept_words = words;
+          answer_load  = 1'b1;
+          finish       = 1'b1;
+          finish_words = words;
         end else begin
           reject          = 1'b1;
           set_wait_answer = 1'b1;
         end
-      end else if (bad_length || (expected_words != '0 && words != expected_words)) begin
-        error = 1'b1;
-      end else if (foreign && (words != length_t'(1) || !(is_answer || is_heartbeat))) begin
+      end else if (foreign && (words != length_t'(1) || !is_heartbeat)) begin
         reject = 1'b1;
       end else if (words == length_t'(1)) begin
         finish_words = length_t'(1);
@@ -323,15 +343,6 @@ module tmq_oe_decode
           accept    = 1'b1;
           heartbeat = 1'b1;
           finish    = 1'b1;
-        end else if (is_answer) begin
-          if (answer_free) begin
-            accept      = 1'b1;
-            answer_load = 1'b1;
-            finish      = 1'b1;
-          end else begin
-            reject          = 1'b1;
-            set_wait_answer = 1'b1;
-          end
         end else if (fifo_free != '0) begin
           accept     = 1'b1;
           fifo_write = 1'b1;
@@ -345,9 +356,6 @@ module tmq_oe_decode
       end else if (!whole) begin
         reject   = 1'b1;
         set_need = 1'b1;
-      end else if (is_answer) begin
-        accept     = 1'b1;
-        lock_start = 1'b1;
       end else if (fifo_free >= FIFO_COUNT_W'(words)) begin
         accept     = 1'b1;
         lock_start = 1'b1;
@@ -361,14 +369,25 @@ module tmq_oe_decode
   end
 
   // Drop a software message cut short by a new connection
-  assign fifo_drop = lock_valid_q && lock_software_q && start_i[lock_session_q];
+  assign fifo_drop = lock_valid_q && start_i[lock_session_q];
 
   // Update each session
   for (genvar s = 0; s < SESSIONS; s++) begin : g_session
 
-    logic here;
+    logic   here;
+    logic   picked;
+    index_t read_ahead;
+    logic   skip;
 
     assign here = session == session_t'(s);
+    assign picked = pick_valid && pick == session_t'(s);
+
+    // Move the read pointer past an answer taken whole before the pick stage got there, and
+    // drop a pick of one of its words, so that no word is read once it is consumed
+    assign read_ahead = read_q[s] + index_t'(picked) - process_q[s];
+    assign skip = here && answer_load && read_ahead < INDEX_W'(words);
+    assign finished_pick[s] = here && answer_load && picked &&
+        index_t'(read_q[s] - process_q[s]) < INDEX_W'(words);
 
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -390,11 +409,13 @@ module tmq_oe_decode
       end else begin
         if (here && (reject || error)) begin
           read_q[s] <= process_q[s];
-        end else if (pick_valid && pick == session_t'(s)) begin
+        end else if (skip) begin
+          read_q[s] <= process_q[s] + INDEX_W'(words);
+        end else if (picked) begin
           read_q[s] <= read_q[s] + 1'b1;
         end
         if (here && accept) begin
-          process_q[s]     <= process_q[s] + 1'b1;
+          process_q[s]     <= process_q[s] + INDEX_W'(accept_words);
           need_q[s]        <= '0;
           wait_answer_q[s] <= 1'b0;
           wait_fifo_q[s]   <= 1'b0;
@@ -420,21 +441,19 @@ module tmq_oe_decode
   // Follow the message in progress
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      lock_valid_q    <= 1'b0;
-      lock_session_q  <= '0;
-      lock_end_q      <= '0;
-      lock_left_q     <= '0;
-      lock_words_q    <= '0;
-      lock_software_q <= 1'b0;
+      lock_valid_q   <= 1'b0;
+      lock_session_q <= '0;
+      lock_end_q     <= '0;
+      lock_left_q    <= '0;
+      lock_words_q   <= '0;
     end else if (lock_valid_q && start_i[lock_session_q]) begin
       lock_valid_q <= 1'b0;
     end else if (lock_start) begin
-      lock_valid_q    <= 1'b1;
-      lock_session_q  <= session;
-      lock_end_q      <= process_q[session] + INDEX_W'(words);
-      lock_left_q     <= words - 1'b1;
-      lock_words_q    <= words;
-      lock_software_q <= !is_answer;
+      lock_valid_q   <= 1'b1;
+      lock_session_q <= session;
+      lock_end_q     <= process_q[session] + INDEX_W'(words);
+      lock_left_q    <= words - 1'b1;
+      lock_words_q   <= words;
     end else if (in_lock && accept) begin
       lock_left_q <= lock_left_q - 1'b1;
       if (finish) begin
@@ -443,36 +462,25 @@ module tmq_oe_decode
     end
   end
 
-  // Keep the header and middle words of a long answer
-  always_ff @(posedge clk) begin
-    if (lock_start) begin
-      header_q <= word[WORD_W-1:16];
-    end
-    if (in_lock && accept && !finish) begin
-      middle_q <= word;
-    end
-  end
-
-  // Assemble the answer
-  assign first_word  = in_lock ? header_q : word[WORD_W-1:16];
-  assign second_word = lock_words_q == length_t'(2) ? word : middle_q;
-  assign answer_type = first_word[23:16];
+  // Assemble the answer from the words of its read
+  assign second_word = ring_data_i[1];
+  assign third_word  = ring_data_i[2];
 
   always_comb begin
     answer_next          = '0;
     answer_next.session  = session;
-    answer_next.msg_type = answer_type;
-    answer_next.token    = first_word[63:32];
-    if (answer_type == MSG_REJECTED) begin
-      answer_next.reason = first_word[31:24];
+    answer_next.msg_type = msg_type;
+    answer_next.token    = word[63:32];
+    if (msg_type == MSG_REJECTED) begin
+      answer_next.reason = word[31:24];
     end
-    if (answer_type == MSG_REPLACED) begin
+    if (msg_type == MSG_REPLACED) begin
       answer_next.new_token = second_word[31:0];
     end
-    if (answer_type == MSG_EXECUTED) begin
+    if (msg_type == MSG_EXECUTED) begin
       answer_next.quantity = second_word[31:0];
       answer_next.price    = second_word[63:32];
-      answer_next.leaves   = word[31:0];
+      answer_next.leaves   = third_word[31:0];
     end
   end
 
@@ -540,6 +548,9 @@ module tmq_oe_decode
 
   assert property (@(posedge clk) disable iff (!rst_ni) answer_load |-> answer_free)
   else $error("tmq_oe_decode: answer loaded over one not taken");
+
+  assert property (@(posedge clk) disable iff (!rst_ni) answer_load |-> whole && read_whole)
+  else $error("tmq_oe_decode: answer taken before all its words were committed");
 
   // One outcome a word, and a lock only on a session with its body committed
   assert property (@(posedge clk) disable iff (!rst_ni) 32'(accept) + 32'(reject) + 32'(error) <= 1)

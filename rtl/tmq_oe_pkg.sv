@@ -171,6 +171,9 @@ package tmq_oe_pkg;
   localparam int unsigned MSG_MAX_WORDS = MSG_MAX_BYTES / 8;
   localparam int unsigned MSG_LEN_W = 7;
 
+  // Words of one receive ring read, enough for the longest answer
+  localparam int unsigned RX_READ_WORDS = LEN_EXECUTED / 8;
+
   // Token: slot in the upper 11 bits, the side's order count in the lower 21
   typedef struct packed {
     logic [SLOT_W-1:0]  slot;

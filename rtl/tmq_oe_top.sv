@@ -135,7 +135,7 @@ module tmq_oe_top
   logic                                           rx_read;
   logic             [   SESSION_W-1:0]            rx_read_session;
   logic             [   RX_RING_W-1:0]            rx_read_address;
-  logic             [      WORD_W-1:0]            rx_read_data;
+  logic             [RX_READ_WORDS-1:0][WORD_W-1:0] rx_read_data;
 
   // Session unit
   session_want_t    [    SESSIONS-1:0]            want;

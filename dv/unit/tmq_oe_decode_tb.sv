@@ -13,8 +13,10 @@ module tmq_oe_decode_tb;
   localparam int unsigned WATCHDOG_CYCLES = 1_000_000;
   localparam int unsigned REPORT_LIMIT = 10;
   localparam int unsigned DRAIN_LIMIT = 200000;
-  localparam int unsigned SINGLE_LATENCY = 3;
-  localparam int unsigned EXECUTED_LATENCY = 5;
+  // Decoder cycles from the commit to the answer, the same for every answer kind. The rest of
+  // the path from a segment's last beat to its ack or fill takes 9 cycles, which leaves 3 of the
+  // 12 the specification allows.
+  localparam int unsigned ANSWER_LATENCY = 3;
 
   typedef logic [WORD_W-1:0] word_t;
 
@@ -76,7 +78,7 @@ module tmq_oe_decode_tb;
   logic ring_read;
   logic [SESSION_W-1:0] ring_session;
   logic [RING_W-1:0] ring_address;
-  word_t ring_data;
+  logic [RX_READ_WORDS-1:0][WORD_W-1:0] ring_data;
   logic answer_valid;
   logic answer_ready;
   answer_t answer;
@@ -901,10 +903,13 @@ module tmq_oe_decode_tb;
     end
     drain("directed");
     check_drained();
-    measure_latency(0, SINGLE_LATENCY, "ACCEPTED");
-    measure_latency(4, EXECUTED_LATENCY, "EXECUTED");
+    measure_latency(0, ANSWER_LATENCY, "ACCEPTED");
+    measure_latency(1, ANSWER_LATENCY, "REPLACED");
+    measure_latency(2, ANSWER_LATENCY, "CANCELED");
+    measure_latency(3, ANSWER_LATENCY, "REJECTED");
+    measure_latency(4, ANSWER_LATENCY, "EXECUTED");
     check_drained();
-    end_phase("directed", answers_seen == 5 * SESSIONS + 2 && software_seen == SESSIONS);
+    end_phase("directed", answers_seen == 5 * SESSIONS + 5 && software_seen == SESSIONS);
   endtask
 
   task automatic phase_random(int unsigned blocks);

@@ -30,7 +30,7 @@ module tmq_oe_decode_formal
   logic                           ring_read;
   logic [       SESSION_W-1:0]    ring_session;
   logic [          RING_W-1:0]    ring_address;
-  logic [          WORD_W-1:0]    ring_data;
+  logic [   RX_READ_WORDS-1:0][WORD_W-1:0] ring_data;
   logic                           answer_valid;
   answer_t                        answer;
   logic                           sw_valid;
@@ -60,14 +60,19 @@ module tmq_oe_decode_formal
       .fifo_ready_o  (fifo_ready)
   );
 
-  // Ring contents of any value, fixed for the run, read one cycle after the address
+  // Ring contents of any value, fixed for the run, read one cycle after the address along
+  // with the words after it
   logic [WORD_W-1:0] ring_q[SESSIONS][RING_WORDS];
 
   always @(posedge clk) begin
     for (int unsigned s = 0; s < SESSIONS; s++) begin
       for (int unsigned w = 0; w < RING_WORDS; w++) ring_q[s][w] <= ring_q[s][w];
     end
-    if (ring_read) ring_data <= ring_q[ring_session][ring_address];
+    if (ring_read) begin
+      for (int unsigned k = 0; k < RX_READ_WORDS; k++) begin
+        ring_data[k] <= ring_q[ring_session][RING_W'(ring_address + RING_W'(k))];
+      end
+    end
   end
 
   // Commit one word at a time while the ring has room, and start again at zero after a start

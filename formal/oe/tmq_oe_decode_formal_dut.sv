@@ -19,10 +19,10 @@ module tmq_oe_decode_formal_dut
     input  logic [SESSIONS-1:0][SEQ_W-1:0] committed_i,
     output logic [SESSIONS-1:0][SEQ_W-1:0] consumed_o,
 
-    output logic                 ring_read_o,
-    output logic [SESSION_W-1:0] ring_session_o,
-    output logic [   RING_W-1:0] ring_address_o,
-    input  logic [   WORD_W-1:0] ring_data_i,
+    output logic                                 ring_read_o,
+    output logic [    SESSION_W-1:0]             ring_session_o,
+    output logic [       RING_W-1:0]             ring_address_o,
+    input  logic [RX_READ_WORDS-1:0][WORD_W-1:0] ring_data_i,
 
     output logic    answer_valid_o,
     input  logic    answer_ready_i,
