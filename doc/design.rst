@@ -2506,7 +2506,8 @@ ports.
      - Segment choice, headers and checksums, payload, speculative commit and abort,
        retransmission staging
    * - ``tmq_oe_buffers``
-     - Transmit and receive rings of all sessions, one 2,048 x 64 RAM each
+     - Transmit rings of all sessions in one 2,048 x 64 RAM, receive rings in four banks of
+       512 x 64
    * - ``tmq_oe_rx``
      - Parsing at one beat a cycle, checks and drops, trimming, word assembly
    * - ``tmq_oe_decode``
@@ -2627,17 +2628,23 @@ Order-entry rings
 
 The buffers unit (``tmq_oe_buffers``) holds every session's transmit ring and receive ring as
 64-bit words without a write mask. The transmit rings of all sessions share one RAM of
-``sessions`` x ``tx_ring_bytes`` / 8 words, and the receive rings share another of ``sessions``
-x ``rx_ring_bytes`` / 8 words, each behind the RAM wrapper. At the default size each RAM is
-2,048 x 64 bits, which the wrapper builds from 16 ``fakeregfile_128x64`` macros. Word ``a`` of
-session ``s`` sits at ``s`` x ring words + ``a``, so a ring size must be a power of two and the
-session number only selects the upper address bits.
+``sessions`` x ``tx_ring_bytes`` / 8 words behind the RAM wrapper. Word ``a`` of session ``s``
+sits at ``s`` x ring words + ``a``, so a ring size must be a power of two and the session
+number only selects the upper address bits. At the default size this RAM is 2,048 x 64 bits,
+which the wrapper builds from 16 ``fakeregfile_128x64`` macros.
+
+The receive rings are split into four banks by the low two bits of the word address, each bank
+a RAM of ``sessions`` x ``rx_ring_bytes`` / 32 words behind the wrapper (512 x 64 bits and four
+macros at the default size, 16 macros in all as for the transmit ring). A receive read returns
+the three words from its address on (``RX_READ_WORDS``, the longest answer), in address order
+and wrapping inside the session's ring. The banks below the first word's bank read one row
+further on, and the unit rotates the bank outputs by the registered low address bits.
 
 Each port has exactly one user. Read data is valid in the cycle after the read. A read of the
 word that is written in the same cycle returns the old word, and the unit has no bypass for it.
-The decoder never needs one, because it reads a receive word at least one cycle after the
-committed count first covers it, and the count never covers a word before the cycle of its
-write. The transmit unit must not read a ring word in the cycle it writes that word.
+The decoder never needs one, because it uses a receive word only when the committed count
+covered it in the cycle before the read, and the count never covers a word before the cycle of
+its write. The transmit unit must not read a ring word in the cycle it writes that word.
 
 .. list-table:: Buffers unit ports
    :header-rows: 1
@@ -2663,7 +2670,7 @@ write. The transmit unit must not read a ring word in the cycle it writes that w
      - Receive ring read from the decoder
    * - ``rx_read_data_o``
      - out
-     - Word of the receive read, one cycle after it
+     - The three words of the receive read from its address on, one cycle after it
 
 Order-entry decoder
 ~~~~~~~~~~~~~~~~~~~
@@ -2686,21 +2693,26 @@ A word passes through three stages:
    * - Pick
      - Finds the sessions whose committed count is ahead of their read pointer and that are not
        waiting for room, and picks one. The read address is registered here, so the ring
-       macros see it straight from a flop.
+       macros see it straight from a flop, along with how many of the three words from it on
+       are committed.
    * - Read
-     - The ring RAM reads the word.
+     - The ring banks read the word and the two after it.
    * - Decode
      - Checks the word against the session's decode pointer, decodes a header's length and
        type straight from the RAM output, and then accepts the word, replays it or stops the
-       session. An accepted answer is loaded into the answer register.
+       session. An accepted answer is loaded into the answer register whole.
 
 The pick stage serves the sessions round robin. Once it picks a session, it stays on it for up
 to four words, because a header's length reaches the pick stage three cycles after the header
-was picked. A message longer than one word is taken only when all of its words are committed
-and, for a software message, the FIFO has room for all of them. The decoder then locks onto
+was picked. An answer of any length is taken in the cycle its header reaches the decode stage,
+from the words of the header's own read, and only when all its words were committed in the
+pick cycle. The words after the header that the pick stage has already read are then discarded
+as they arrive, a pick in that cycle of one of them is dropped, and the read pointer moves past
+the answer if it was behind. A software message longer than one word is taken only when all of
+its words are committed and the FIFO has room for all of them. The decoder then locks onto
 that session until the message's last word, and the pick stage reads the rest of the message
-back to back. While the lock is held, a word of another session is taken only if it leaves
-whole in that cycle (a one-word answer or a heartbeat).
+back to back. While the lock is held, another session's message is taken only if it leaves
+whole in that cycle (an answer or a heartbeat).
 
 The pick stage reads ahead of the decode stage, so a word can reach the decode stage when it
 cannot be taken. Such a word is replayed: its session's read pointer goes back to the word, the
@@ -2786,24 +2798,39 @@ last beat to its first ack or fill beat.
 
    * - Message
      - ``answer_valid_o`` high in cycle
-   * - ACCEPTED, CANCELED, REJECTED
+   * - ACCEPTED, CANCELED, REJECTED, REPLACED, EXECUTED
      - 3
-   * - REPLACED
-     - 4, with both words committed in cycle 0
-   * - EXECUTED
-     - 5, with all three words committed in cycle 0
 
 Every word of another session that the pick stage reads first adds one cycle. A heartbeat
 pulses in cycle 3, and a one-word software message reaches the FIFO head in cycle 6.
+
+The other units take 9 cycles of the path from a segment's last beat to its first ack or fill
+beat, the same for every answer kind, so every answer takes 12.
+
+.. list-table:: Segment to answer path, cycle 0 being the segment's last beat
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Cycle
+   * - Receive unit's segment summary
+     - 2
+   * - Committed count covers the segment (cycle 0 of the decoder)
+     - 4
+   * - ``answer_valid_o`` high and taken by the orders unit
+     - 7
+   * - Ack or fill valid at the port
+     - 12
 
 The unit testbench (``tmq_oe_decode_tb``, run by ``make unit``) runs the decoder and the rings
 together. A behavioural writer fills the receive rings of all four sessions with streams of
 every message kind and commits them in random steps, often inside a word or a message, under
 random back-pressure on the answer port and on software pops. It checks every answer field,
 every software word, the heartbeat and consumed counts, each of 13 bad headers, connection
-restarts and resets in mid-stream, the latencies above, and the transmit ring with reads that
-meet a write to the same word. With committed answers waiting on all sessions it measured 0.93
-to 0.97 words a cycle over seeds 1 to 3. It passes in the simulator and under Verilator, and
+restarts and resets in mid-stream, the latency of each answer kind, and the transmit ring with
+reads that meet a write to the same word. With committed answers waiting on all sessions it
+measured 1.09 to 1.11 words a cycle over seeds 1 to 3, above one because an answer's later
+words are not decoded one by one. It passes in the simulator and under Verilator, and
 ``make lint-oe`` covers both units and the testbench. The two units pass the elaboration check
 for latches, loops and undriven nets on their own. They have not been synthesized or timed.
 

@@ -338,7 +338,7 @@ and each names the make target that measured it.
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
 | Request handshake to the first beat of its frame, idle link, session and window open | 8 cycles, verdicts off or speculation on | 7 cycles with verdicts off, 6 with speculation on and the verdict late in the frame (`oe_target_request_latency`) | `make test` |
-| Last beat of a received segment to the first beat of its answer's ack, ports ready | 12 cycles | 12 cycles worst (`oe_target_answer_latency`) | `make test` |
+| Last beat of a received segment to the first beat of its answer's ack or fill, ports ready | 12 cycles | 12 cycles worst for ACCEPTED (`oe_target_answer_latency`), and 3 decoder cycles from the commit for every answer kind in the decoder's bench (`tmq_oe_decode_tb`) | `make test` |
 | Requests taken while the session queues have room | one a cycle | 64 requests over 4 sessions in 64 cycles (`oe_target_request_rate`), 24 in 24 cycles with the verdict port on (`oe_review_o6`) | `make test` |
 | Transmit | back-to-back new-data frames with at most one idle cycle, full MSS segments when messages wait | one idle cycle at most between new-data frames, 28 waiting NEWs in one segment (`oe_review_o7`) | `make test` |
 | Receive | one beat a cycle, back-to-back minimum frames, nothing dropped | 300 back-to-back minimum frames taken at one beat a cycle with none dropped, in the receive unit's bench (`tmq_oe_rx_tb`); no top-level test measures it | `make test` |
