@@ -56,7 +56,8 @@ package tmq_oe_exchange_pkg;
     RST_NONE,
     RST_AT_RCV_NXT,
     RST_IN_WINDOW,
-    RST_OUTSIDE
+    RST_OUTSIDE,
+    RST_AT_SND_NXT
   } rst_kind_e;
 
   // One frame, every field as found
@@ -1851,6 +1852,11 @@ package tmq_oe_exchange_pkg;
           RST_AT_RCV_NXT: begin
             send_control(s, state[s] == PEER_SYN_RCVD ? iss[s] + 1 : snd_una[s], rcv_nxt[s],
                          FLAG_RST | FLAG_ACK);
+            end_connection(s, "reset by the exchange");
+          end
+          // The block's rcv_nxt once every segment sent has arrived, while its ACKs are held
+          RST_AT_SND_NXT: begin
+            send_control(s, snd_nxt[s], rcv_nxt[s], FLAG_RST | FLAG_ACK);
             end_connection(s, "reset by the exchange");
           end
           RST_IN_WINDOW: begin

@@ -16,6 +16,7 @@ module tmq_oe_mac_rx_driver (
 
   // Cycle of the last beat of the newest frame that carried TCP payload
   longint payload_end_cycle = -1;
+  longint payload_frames = 0;
   longint frames_driven = 0;
   int     beat_index = 0;
   int     total_length = 0;
@@ -36,7 +37,10 @@ module tmq_oe_mac_rx_driver (
       if (beat_index == 5) data_offset = 4 * int'(data_o[55:52]);
       beat_index++;
       if (last_o) begin
-        if (total_length > 20 + data_offset) payload_end_cycle = cycle_i;
+        if (total_length > 20 + data_offset) begin
+          payload_end_cycle = cycle_i;
+          payload_frames++;
+        end
         frames_driven++;
         beat_index = 0;
       end
