@@ -586,6 +586,10 @@ package tmq_oe_model_pkg;
           continue;
         end
         requests[id].message = MESSAGE_REMOVED;
+
+        // A queued CANCEL that the exchange's own CANCELED has answered is removed silently,
+        // since every request gets exactly one answer
+        if (sides[requests[id].slot].flight_request != id) continue;
         clear_flight(id);
         reject(id, reason, requests[id].verdict == VERDICT_WAIT, requests[id].cycle);
 
