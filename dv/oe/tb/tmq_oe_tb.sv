@@ -941,6 +941,7 @@ module tmq_oe_tb;
   `include "tmq_oe_tests_tcp.svh"
   `include "tmq_oe_tests_findings.svh"
   `include "tmq_oe_tests_stream.svh"
+  `include "tmq_oe_tests_answers.svh"
 
   `undef OE_TEST
 
