@@ -138,6 +138,7 @@ module tmq_oe_orders_pipe
   logic                         session_open;
   logic                         push;
   logic                         session_down;
+  logic                         session_closed;
   logic                         commit;
   logic                         report_write;
   logic          [         7:0] report_reason;
@@ -501,7 +502,8 @@ module tmq_oe_orders_pipe
   assign verdict_rejected = e4_q.verdict_known && !e4_q.verdict_pass;
   assign session_open = orders_open_i[e4_q.session];
   assign push = push_pending_q && !verdict_rejected && session_open;
-  assign session_down = push_pending_q && !verdict_rejected && !session_open;
+  assign session_closed = push_pending_q && !session_open;
+  assign session_down = session_closed && !verdict_rejected;
   assign commit = !push_pending_q || push;
 
   // A request that is not queued still keeps the count it took
@@ -531,7 +533,7 @@ module tmq_oe_orders_pipe
   // Write the report; answers of the block's own are held until the verdict, and dropped
   // after a reject
   assign report_write = (report_q || session_down) && !(own_answer_q && verdict_rejected);
-  assign report_reason = session_down ? REASON_SESSION_DOWN : reason_q;
+  assign report_reason = session_closed ? REASON_SESSION_DOWN : reason_q;
 
   assign report_write_o = report_write;
   assign report_fill_o = fill_q;
@@ -563,13 +565,14 @@ module tmq_oe_orders_pipe
     unmatched_o.token    = e4_q.token;
   end
 
-  // Count events
+  // Count events. A reject of the block's own counts whatever its request's verdict, also when
+  // a reject verdict keeps it out of the FIFO.
   always_comb begin
     counts_o                 = '0;
     counts_o.unmatched       = unmatched_q;
     counts_o.exchange_cancel = exchange_cancel_q;
     for (int unsigned r = 0; r < REASONS; r++) begin
-      counts_o.rejects[r] = report_write && report_reason == REASON_FIRST + 8'(r);
+      counts_o.rejects[r] = (report_q || session_closed) && report_reason == REASON_FIRST + 8'(r);
     end
   end
 
