@@ -145,6 +145,11 @@ module tmq_oe_orders
   logic                                               freed_full;
   logic                                               freed_same;
 
+  // Verdict of the offered removal, with one taken while it waits
+  verdict_state_e                                     removal_verdict;
+  verdict_state_e                                     removal_seen_q;
+  logic                                               removal_waiting;
+
   // Report credits
   logic              [     CREDIT_W-1:0]              credit_q;
   logic                                               release_reservation;
@@ -232,13 +237,9 @@ module tmq_oe_orders
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Decode a removal. A message still waiting in the queue may have had its verdict since,
-  // so its state is taken from the verdicts seen here.
-  function automatic orders_event_t removal_event(removal_t removal, vseq_t head, vseq_t waits,
-                                                  logic [VERDICT_DEPTH-1:0] outcome);
+  // Decode a removal with its verdict as this unit knows it
+  function automatic orders_event_t removal_event(removal_t removal, verdict_state_e verdict);
     orders_event_t decode;
-    vseq_t         offset;
-    offset = removal.message.vseq - head;
     decode = '0;
     decode.valid = 1'b1;
     decode.kind = ORDERS_REMOVAL;
@@ -251,9 +252,8 @@ module tmq_oe_orders
     decode.count = removal.message.token.count;
     decode.message = removal.message.kind;
     decode.vseq = removal.message.vseq;
-    decode.verdict_known = removal.message.verdict != VERDICT_WAIT || offset >= waits;
-    decode.verdict_pass  = removal.message.verdict == VERDICT_PASS ||
-        (removal.message.verdict == VERDICT_WAIT && outcome[VINDEX_W'(removal.message.vseq)]);
+    decode.verdict_known = verdict != VERDICT_WAIT;
+    decode.verdict_pass = verdict == VERDICT_PASS;
     return decode;
   endfunction
 
@@ -362,8 +362,7 @@ module tmq_oe_orders
     end else if (sweep_issue) begin
       event_d = sweep_event(sweep_index_q, sweep_side_q, sweep_session_q);
     end else if (removal_take) begin
-      event_d = orders_observe(removal_event(removal_i, vseq_head_q, waiting, outcome_q),
-                               verdict_take_event);
+      event_d = orders_observe(removal_event(removal_i, removal_verdict), verdict_take_event);
     end else if (instrument_take) begin
       event_d = write_event(instrument_i);
     end else if (hold_valid_q) begin
@@ -412,6 +411,39 @@ module tmq_oe_orders
 
   assign verdict_event_o = verdict_event_q;
 
+  // Resolve the offered removal's verdict. The event shows the verdict as the send queue knew it
+  // when it was offered, so a later one comes from this unit's records, which a long wait could
+  // overwrite, and is therefore kept until the event is taken.
+  always_comb begin
+    vseq_t offset;
+    offset = removal_i.message.vseq - vseq_head_q;
+    removal_verdict = removal_i.message.verdict;
+    if (removal_verdict == VERDICT_WAIT) begin
+      if (removal_seen_q != VERDICT_WAIT) begin
+        removal_verdict = removal_seen_q;
+      end else if (offset >= waiting) begin
+        removal_verdict = outcome_q[VINDEX_W'(removal_i.message.vseq)] ? VERDICT_PASS :
+            VERDICT_REJECT;
+      end
+    end
+  end
+
+  assign removal_waiting = removal_verdict == VERDICT_WAIT;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      removal_seen_q <= VERDICT_WAIT;
+    end else if (removal_valid_i && !removal_ready_o) begin
+      removal_seen_q <= removal_verdict;
+      if (removal_waiting && verdict_take && vseq_head_q == removal_i.message.vseq) begin
+        removal_seen_q <= verdict_take_event.pass ? VERDICT_PASS : VERDICT_REJECT;
+      end
+    end else begin
+      removal_seen_q <= VERDICT_WAIT;
+    end
+  end
+
+
   // Note each message queued before its verdict, with the flight it set
   assign push_wait = push_valid_o && push_msg_o.verdict == VERDICT_WAIT;
 
@@ -422,7 +454,7 @@ module tmq_oe_orders
       if (req_take && verdict_enable_i) begin
         queued_q[VINDEX_W'(vseq_next_q)] <= 1'b0;
       end
-      if (removal_take && removal_i.message.verdict == VERDICT_WAIT) begin
+      if (removal_take && removal_waiting) begin
         queued_q[VINDEX_W'(removal_i.message.vseq)] <= 1'b0;
       end
       if (push_wait) begin
@@ -453,8 +485,7 @@ module tmq_oe_orders
     end
     // A message removed before its reject needs no entry, since no removal will clear it
     if (verdict_take && !verdict_take_event.pass &&
-        !(removal_take && removal_i.message.verdict == VERDICT_WAIT &&
-          removal_i.message.vseq == vseq_head_q)) begin
+        !(removal_take && removal_waiting && removal_i.message.vseq == vseq_head_q)) begin
       freed_insert = queued_q[VINDEX_W'(vseq_head_q)] ||
           (push_wait && push_msg_o.vseq == vseq_head_q);
     end

@@ -806,24 +806,14 @@ module tmq_oe_sendq
     end
   end
 
-  // Keep the held event's verdict current while it waits
+  // Hold the event still until taken. A verdict that arrives meanwhile is the orders unit's own.
   always_ff @(posedge clk) begin
     if (removal_free) begin
       removal_q <= picked;
-    end else if (verdict_i.valid && removal_q.message.verdict == VERDICT_WAIT &&
-                 removal_q.message.vseq == verdict_i.vseq) begin
-      removal_q.message.verdict <= verdict_i.pass ? VERDICT_PASS : VERDICT_REJECT;
     end
   end
 
-  always_comb begin
-    removal_o = removal_q;
-    if (verdict_i.valid && removal_q.message.verdict == VERDICT_WAIT &&
-        removal_q.message.vseq == verdict_i.vseq) begin
-      removal_o.message.verdict = verdict_i.pass ? VERDICT_PASS : VERDICT_REJECT;
-    end
-  end
-
+  assign removal_o = removal_q;
   assign removal_valid_o = removal_valid_q;
 
   // Flush done once every marked message has gone and its event has been taken
@@ -1082,13 +1072,8 @@ module tmq_oe_sendq
   else $error("tmq_oe_sendq: software message of a length or session out of range");
 
   assert property (@(posedge clk) disable iff (!rst_ni)
-    removal_valid_o && !removal_ready_i |=> removal_valid_o &&
-        $stable(
-      removal_q.session
-  ) && $stable(
-      removal_q.answer
-  ) && $stable(
-      removal_q.message.token
+    removal_valid_o && !removal_ready_i |=> removal_valid_o && $stable(
+      removal_o
   ))
   else $error("tmq_oe_sendq: removal event changed while held");
 

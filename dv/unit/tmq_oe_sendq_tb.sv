@@ -36,6 +36,7 @@ module tmq_oe_sendq_tb;
     token_t            token;
     verdict_state_e    verdict;
     logic [7:0]        vseq;
+    bit                offered;
   } removal_expect_t;
 
   typedef enum {
@@ -375,7 +376,7 @@ module tmq_oe_sendq_tb;
       removals.push_back('{session: session,
                          answer: message.doomed ? message.answer : REASON_NONE,
                          kind: message.kind, slot: message.slot, token: message.token,
-                         verdict: message.verdict, vseq: message.vseq});
+                         verdict: message.verdict, vseq: message.vseq, offered: 0});
     end
     if (message.kind == KIND_SOFTWARE) begin
       if (!sw_busy || sw_session != session) begin
@@ -387,10 +388,12 @@ module tmq_oe_sendq_tb;
     last_change[session] = cycle;
   endfunction
 
-  // Apply a verdict to the queued message and to an event not yet taken
+  // Apply a verdict to the queued message and to an event not yet offered, since an offered
+  // event holds still until it is taken
   function automatic void apply_verdict(logic [7:0] vseq, bit pass);
     foreach (removals[i]) begin
-      if (removals[i].verdict == VERDICT_WAIT && removals[i].vseq == vseq) begin
+      if (!removals[i].offered && removals[i].verdict == VERDICT_WAIT && removals[i].vseq == vseq)
+      begin
         removals[i].verdict = pass ? VERDICT_PASS : VERDICT_REJECT;
       end
     end
@@ -574,7 +577,17 @@ module tmq_oe_sendq_tb;
     check_status();
     check_transmit();
 
-    // The verdict of this cycle, which the removal event and frame verdict already show
+    // An offered event keeps the verdict it was offered with
+    if (removal_valid) begin
+      foreach (removals[i]) begin
+        if (removals[i].token == removal.message.token) begin
+          removals[i].offered = 1;
+          break;
+        end
+      end
+    end
+
+    // The verdict of this cycle, which the frame verdict already shows
     if (verdict.valid) begin
       apply_verdict(verdict.vseq, verdict.pass);
     end
