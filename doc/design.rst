@@ -2990,7 +2990,7 @@ a session is marked, ``abort_request`` is high and the session offers nothing, a
 unit must end an open frame of the session with abort. The marked messages are removed in the
 first cycle with no frame of the session open and no query for it. Every removed order message
 sends one removal event with SESSION_DOWN or SESSION_LOST and its verdict state as known in the
-cycle the event is taken, heartbeats and software messages are dropped at a loss, and a dropped
+cycle before the event is offered, heartbeats and software messages are dropped at a loss, and a dropped
 software message pulses ``sw_send_done_o`` with ``sw_send_dropped_o``. The walk then starts
 again from the head, since the removed messages leave gaps in the prefixes.
 
@@ -3007,7 +3007,8 @@ the firm bytes in cycle 2, its sum is part of the prefixes in cycle 3, and a que
 or later includes it. The query's first cycle compares every entry's prefix of the session with
 the limit and picks the last that fits. The second subtracts the base sum, and the third folds
 the carries. The removal event leaves one cycle after the entry was removed or after the
-previous event was taken, one a cycle. These steps were split across cycles for the 1,739 ps
+previous event was taken, one a cycle, and holds still until it is taken. A verdict that
+arrives while the event waits is left to the orders unit, which takes every verdict itself. These steps were split across cycles for the 1,739 ps
 period, with at most one adder of 26 bits or less in each, but none of them has been timed.
 
 Verification
@@ -3018,7 +3019,7 @@ sizes with a behavioural transmit side that queries with random limits, takes th
 random back-pressure, and commits or aborts. A reference model written from the rules above
 checks every answer, word, last flag and checksum sum, the firm bytes and speculation offers,
 the unknown-verdict flag of each speculative frame, every removal event with its answer and
-verdict, the flush pulses, and the software message's end. Once a session has been quiet for ``3 x queue_depth + 16`` cycles, answers must be the
+the verdict it was offered with, the flush pulses, and the software message's end. Once a session has been quiet for ``3 x queue_depth + 16`` cycles, answers must be the
 longest batch. Its phases are firm messages only, verdicts with rejects, speculation with late
 verdicts, full queues, orders-off and loss under traffic, everything at once with back-pressure
 on the removal events, and reset in mid-traffic with a push in the first cycle after reset.
@@ -3939,8 +3940,10 @@ An answer that the unit makes itself for a request whose verdict is unknown in E
 immediate reject, the unknown-order ack, SESSION_DOWN) is written into the FIFO held with its
 vseq. The broadcast releases a held entry on a pass and marks it dropped on a reject. The head
 waits while held, and a dropped head leaves without being offered. A removal carries its
-message's verdict state, and when that state is VERDICT_WAIT the unit takes the verdict from
-its own record of verdicts already taken.
+message's verdict state as the send queue knew it when the event was offered, and the event
+holds still until it is taken. When that state is VERDICT_WAIT, the unit takes the verdict from
+its own record of verdicts already taken, and it keeps a verdict taken while the event waits in
+a register, because a long wait lets later verdicts overwrite the record.
 
 Report FIFO and credits
 ^^^^^^^^^^^^^^^^^^^^^^^
