@@ -47,6 +47,10 @@ module tmq_oe_orders
     output logic     removal_ready_o,
     input  removal_t removal_i,
 
+    output logic [SESSION_W-1:0] cancel_session_o,
+    output token_t               cancel_token_o,
+    input  logic                 cancel_queued_i,
+
     input  logic    answer_valid_i,
     output logic    answer_ready_o,
     input  answer_t answer_i,
@@ -93,6 +97,7 @@ module tmq_oe_orders
   logic                                               answer_take;
   logic                                               removal_take;
   logic                                               instrument_take;
+  logic                                               answer_unsent;
   logic                                               sweep_issue;
   logic                                               issue_other;
   logic              [                1:0]            reserve;
@@ -411,6 +416,14 @@ module tmq_oe_orders
 
   assign verdict_event_o = verdict_event_q;
 
+  // Look the answer's token up among the unsent CANCELs: the send queues hold those pushed
+  // before this cycle, and the push of this cycle is compared here
+  assign cancel_session_o = answer_i.session;
+  assign cancel_token_o = answer_i.token;
+  assign answer_unsent = cancel_queued_i ||
+      (push_valid_o && push_msg_o.kind == KIND_CANCEL && push_session_o == answer_i.session &&
+       push_msg_o.token == answer_i.token);
+
   // Resolve the offered removal's verdict. The event shows the verdict as the send queue knew it
   // when it was offered, so a later one comes from this unit's records, which a long wait could
   // overwrite, and is therefore kept until the event is taken.
@@ -442,7 +455,6 @@ module tmq_oe_orders
       removal_seen_q <= VERDICT_WAIT;
     end
   end
-
 
   // Note each message queued before its verdict, with the flight it set
   assign push_wait = push_valid_o && push_msg_o.verdict == VERDICT_WAIT;
@@ -637,6 +649,7 @@ module tmq_oe_orders
       .rst_ni              (rst_ni),
       .event_i             (event_d),
       .event_held_i        (hold_valid_q),
+      .event_unsent_i      (answer_take && answer_unsent),
       .verdict_i           (verdict_take_event),
       .freed_valid_i       (freed_valid_q),
       .freed_new_i         (freed_new_q),

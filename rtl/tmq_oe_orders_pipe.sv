@@ -18,6 +18,7 @@ module tmq_oe_orders_pipe
 
     input orders_event_t                     event_i,
     input logic                              event_held_i,
+    input logic                              event_unsent_i,
     input verdict_event_t                    verdict_i,
 
     // Sides whose request was rejected by its verdict after its message was queued
@@ -81,6 +82,12 @@ module tmq_oe_orders_pipe
   logic                         side_busy;
   logic                         freed_used_q;
   orders_event_t                e4_q;
+
+  // The side's CANCEL still unsent: queued, or pushed after the answer was taken
+  logic                         unsent_e1_q;
+  logic                         unsent_e2_q;
+  logic                         unsent_e3_q;
+  logic                         unsent;
   orders_event_t [  STAGES-1:0] stage;
 
   // RAMs
@@ -152,6 +159,11 @@ module tmq_oe_orders_pipe
     endcase
   endfunction
 
+  // The message pushed in this cycle is the CANCEL that the answer names
+  function automatic logic cancel_pushed(logic [SESSION_W-1:0] session, token_t token);
+    return push && e4_q.request == REQ_CANCEL && e4_q.session == session && token_q == token;
+  endfunction
+
   // Write every row of both tables after reset
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,6 +195,21 @@ module tmq_oe_orders_pipe
   end
 
   assign stage = {e4_q, e3_q, e2_q, e1_q};
+
+  // Follow an answer's CANCEL from its lookup at issue to E3
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unsent_e1_q <= 1'b0;
+      unsent_e2_q <= 1'b0;
+      unsent_e3_q <= 1'b0;
+    end else begin
+      unsent_e1_q <= event_unsent_i;
+      unsent_e2_q <= unsent_e1_q || cancel_pushed(e1_q.session, e1_q.token);
+      unsent_e3_q <= unsent_e2_q || cancel_pushed(e2_q.session, e2_q.token);
+    end
+  end
+
+  assign unsent = unsent_e3_q || cancel_pushed(e3_q.session, e3_q.token);
 
   // Read both tables in E1
   assign ram_read = e1_q.valid && e1_q.row;
@@ -378,10 +405,11 @@ module tmq_oe_orders_pipe
                 unmatched_d = 1'b1;
               end
             end
+            // A CANCEL still queued cannot have been answered, so its flight stays
             MSG_CANCELED: begin
               if (side_in.live && side_in.live_count == e3_q.count) begin
                 side_out.live = 1'b0;
-                if (side_in.flight == FLIGHT_CANCEL) begin
+                if (side_in.flight == FLIGHT_CANCEL && !unsent) begin
                   side_out.flight = FLIGHT_NONE;
                   report_d        = 1'b1;
                 end else begin

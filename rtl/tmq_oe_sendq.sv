@@ -28,6 +28,10 @@ module tmq_oe_sendq
     input  logic     removal_ready_i,
     output removal_t removal_o,
 
+    input  logic [SESSION_W-1:0] cancel_session_i,
+    input  token_t               cancel_token_i,
+    output logic                 cancel_queued_o,
+
     input  logic                                 sw_send_valid_i,
     output logic                                 sw_send_ready_o,
     input  logic [    SESSION_W-1:0]             sw_send_session_i,
@@ -815,6 +819,21 @@ module tmq_oe_sendq
 
   assign removal_o = removal_q;
   assign removal_valid_o = removal_valid_q;
+
+  // Find an unsent CANCEL: queued, or removed with its event not yet taken
+  always_comb begin
+    cancel_queued_o = removal_valid_q && removal_q.session == cancel_session_i &&
+        removal_q.message.kind == KIND_CANCEL && removal_q.message.token == cancel_token_i;
+    for (int s = 0; s < SESSIONS; s++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (cancel_session_i == SESSION_W'(s) && kind_q[s][e] == KIND_CANCEL &&
+            token_q[s][e] == cancel_token_i &&
+            (slot_q[s][e] == SLOT_QUEUED || (slot_q[s][e] == SLOT_REMOVED && owed_q[s][e]))) begin
+          cancel_queued_o = 1'b1;
+        end
+      end
+    end
+  end
 
   // Flush done once every marked message has gone and its event has been taken
   always_comb begin

@@ -118,6 +118,9 @@ module tmq_oe_top
   logic                                           removal_valid;
   logic                                           removal_ready;
   removal_t                                       removal;
+  logic             [   SESSION_W-1:0]            cancel_session;
+  token_t                                         cancel_token;
+  logic                                           cancel_queued;
   orders_counts_t                                 orders_counts;
 
   // Decoder
@@ -233,6 +236,9 @@ module tmq_oe_top
       .removal_valid_i     (removal_valid),
       .removal_ready_o     (removal_ready),
       .removal_i           (removal),
+      .cancel_session_o    (cancel_session),
+      .cancel_token_o      (cancel_token),
+      .cancel_queued_i     (cancel_queued),
       .answer_valid_i      (answer_valid),
       .answer_ready_o      (answer_ready),
       .answer_i            (answer),
@@ -262,6 +268,9 @@ module tmq_oe_top
       .removal_valid_o    (removal_valid),
       .removal_ready_i    (removal_ready),
       .removal_o          (removal),
+      .cancel_session_i   (cancel_session),
+      .cancel_token_i     (cancel_token),
+      .cancel_queued_o    (cancel_queued),
       .sw_send_valid_i    (sw_send_valid),
       .sw_send_ready_o    (sw_send_ready),
       .sw_send_session_i  (sw_send_session),
