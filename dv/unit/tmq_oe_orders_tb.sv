@@ -113,6 +113,9 @@ module tmq_oe_orders_tb;
     logic                                          removal_valid;
     logic                                          removal_ready;
     removal_t                                      removal;
+    logic              [SESSION_W-1:0]             cancel_session;
+    token_t                                        cancel_token;
+    logic                                          cancel_queued;
     logic                                          answer_valid;
     logic                                          answer_ready;
     answer_t                                       answer;
@@ -204,6 +207,9 @@ module tmq_oe_orders_tb;
         .removal_valid_i     (removal_valid),
         .removal_ready_o     (removal_ready),
         .removal_i           (removal),
+        .cancel_session_o    (cancel_session),
+        .cancel_token_o      (cancel_token),
+        .cancel_queued_i     (cancel_queued),
         .answer_valid_i      (answer_valid),
         .answer_ready_o      (answer_ready),
         .answer_i            (answer),
@@ -420,7 +426,7 @@ module tmq_oe_orders_tb;
           MSG_CANCELED: begin
             if (side_row.live && side_row.live_count == token.count) begin
               sides[slot].live = 1'b0;
-              if (side_row.flight == FLIGHT_CANCEL) begin
+              if (side_row.flight == FLIGHT_CANCEL && !cancel_unsent(message.session, token)) begin
                 sides[slot].flight = FLIGHT_NONE;
                 expect_ack(slot, instrument, side_e'(slot % 2), ACK_ACCEPTED, 0, -1);
               end else begin
@@ -452,6 +458,39 @@ module tmq_oe_orders_tb;
       if (!matched) begin
         unmatched_seen++;
       end
+    endfunction
+
+    // A CANCEL that the exchange has not been sent: in a queue, removed with its event not yet
+    // taken, or taken and not yet pushed
+    function automatic bit cancel_queued_in(int unsigned session, token_t token);
+      if (session >= SESSIONS) return 1'b0;
+      foreach (queues[session][i]) begin
+        if (queues[session][i].message.kind == KIND_CANCEL &&
+            queues[session][i].message.token == token) begin
+          return 1'b1;
+        end
+      end
+      foreach (removals[i]) begin
+        if (removals[i].removal.session == SESSION_W'(session) &&
+            removals[i].removal.message.kind == KIND_CANCEL &&
+            removals[i].removal.message.token == token) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function automatic bit cancel_unsent(int unsigned session, token_t token);
+      if (cancel_queued_in(session, token)) return 1'b1;
+      if (token.slot >= SLOTS) return 1'b0;
+      foreach (expected[token.slot][i]) begin
+        if (expected[token.slot][i].kind == EXPECT_PUSH &&
+            expected[token.slot][i].message.kind == KIND_CANCEL &&
+            expected[token.slot][i].message.token == token) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
     endfunction
 
     function automatic flight_e flight_of(msg_kind_e kind);
@@ -888,6 +927,7 @@ module tmq_oe_orders_tb;
         answer_valid <= 1'b0;
         removal_valid <= 1'b0;
         instrument_valid <= 1'b0;
+        cancel_queued <= 1'b0;
       end else begin
         req_valid <= requests.size() != 0;
         if (requests.size() != 0) req <= requests[0];
@@ -926,6 +966,10 @@ module tmq_oe_orders_tb;
           end
         end
         if (exchange_answers && chance(execute_percent)) exchange_event();
+
+        // Look the offered answer's token up as the send queues would
+        cancel_queued <= answers.size() != 0 &&
+            cancel_queued_in(answers[0].session, answers[0].token);
       end
     end
 
@@ -1068,6 +1112,8 @@ module tmq_oe_orders_tb;
         "held answers": test_held();
         "verdict timing": test_verdict_timing();
         "orders-off flush": test_orders_off();
+        "own cancel of a queued cancel": test_own_cancel_queued();
+        "rejects of dropped answers": test_reject_counts();
         "session-loss sweep": test_loss();
         "O6 request rate": test_rate();
         "random": test_random(seed);
@@ -1126,10 +1172,10 @@ module tmq_oe_orders_tb;
       request(REQ_CANCEL, 1, SIDE_BID);
       settle();
       check(last_push_kind(2) == KIND_CANCEL, "cancel not queued");
+      commit_queue(session_of[1]);
       reply(MSG_CANCELED, 1, SIDE_BID, sides[2].live_count);
       settle();
-      commit_queue(session_of[1]);
-      check(!sides[2].live, "side still live after its cancel");
+      check(!sides[2].live && quiet(2), "side still live or in flight after its cancel");
     endtask
 
     // O1: both sides of one instrument back to back, then the bid's cancel goes
@@ -1494,6 +1540,96 @@ module tmq_oe_orders_tb;
       reply(MSG_CANCELED, 1, SIDE_BID, sides[2].live_count);
     endtask
 
+    // A CANCELED taken while the side's CANCEL is still queued is the exchange's own cancel. The
+    // CANCEL keeps its flight and gets one answer later: SESSION_DOWN at orders-off, or the
+    // exchange's reject once it is sent.
+    task automatic test_own_cancel_queued();
+      int unsigned slot;
+      int unsigned session;
+      int unsigned acks_before;
+      session = session_of[1];
+      slot = slot_of(1, SIDE_ASK);
+      for (int unsigned round = 0; round < 2; round++) begin
+        request(REQ_NEW, 1, SIDE_ASK);
+        settle();
+        commit_queue(session);
+        reply(MSG_ACCEPTED, 1, SIDE_ASK, sides[slot].flight_count);
+        request(REQ_CANCEL, 1, SIDE_ASK);
+        settle();
+        check(last_push_kind(slot) == KIND_CANCEL, "cancel not queued");
+        acks_before = acks_seen;
+        reply(MSG_CANCELED, 1, SIDE_ASK, sides[slot].live_count);
+        settle();
+        check(acks_seen == acks_before, "exchange's own cancel answered the queued cancel");
+        check(sides[slot].flight == FLIGHT_CANCEL && !sides[slot].live,
+              "side after the exchange's own cancel");
+
+        // The side is still in flight for the next request
+        request(REQ_NEW, 1, SIDE_ASK);
+        settle();
+        check(acks_seen == acks_before + 1, "request behind the queued cancel not rejected");
+        if (round == 0) begin
+          @(negedge clk);
+          orders_open[session] = 1'b0;
+          closed_at[session]   = cycle;
+          queue_flush(session, REASON_SESSION_DOWN);
+          settle();
+          @(negedge clk);
+          orders_open[session] = 1'b1;
+        end else begin
+          commit_queue(session);
+          reply(MSG_REJECTED, 1, SIDE_ASK, sides[slot].flight_count, EXCHANGE_UNKNOWN_ORDER);
+          settle();
+        end
+        check(acks_seen == acks_before + 2, $sformatf(
+              "queued cancel answered %0d times after the exchange's own cancel",
+              acks_seen - acks_before - 1));
+        check(quiet(slot) && !sides[slot].live, "side busy after its cancel's answer");
+      end
+    endtask
+
+    // Every immediate reject counts once, whatever the delay of its reject verdict
+    task automatic test_reject_counts();
+      int unsigned rejects_before[REASONS];
+      req_t bad;
+      verdict_enable = 1'b1;
+      write_instrument(7, 0, session_of[7], security_of[7]);
+      settle();
+      for (int unsigned delay = 1; delay <= 8; delay++) begin
+        for (int unsigned pass = 0; pass < 2; pass++) begin
+          for (int unsigned kind = 0; kind < 2; kind++) begin
+            int unsigned index;
+            rejects_before = rejects_seen;
+            verdict_pass_percent = pass * 100;
+            verdict_hold = 1'b1;
+            if (kind == 0) begin
+              bad = '0;
+              bad.kind = REQ_NONE;
+              bad.instrument = 3;
+              bad.slot = {INSTR_W'(3), SIDE_BID};
+              requests.push_back(bad);
+              index = REASON_MALFORMED - REASON_FIRST;
+            end else begin
+              request(REQ_NEW, 7, SIDE_BID);
+              index = REASON_DISABLED - REASON_FIRST;
+            end
+            wait (requests.size() == 0);
+            verdict_plans[$].due = last_take + delay;
+            verdict_hold = 1'b0;
+            settle();
+            for (int unsigned r = 0; r < REASONS; r++) begin
+              check(rejects_seen[r] - rejects_before[r] == (r == index), $sformatf(
+                    "REJECTS[%0d] moved by %0d for a %s verdict %0d cycles after its request",
+                    r, rejects_seen[r] - rejects_before[r], pass ? "pass" : "reject", delay));
+            end
+          end
+        end
+      end
+      write_instrument(7, 1, session_of[7], security_of[7]);
+      verdict_pass_percent = 100;
+      verdict_enable = 1'b0;
+    endtask
+
     // Loss: committed, live and awaiting-verdict sides of the session, then the sweep
     task automatic test_loss();
       int unsigned session;
@@ -1711,6 +1847,8 @@ module tmq_oe_orders_tb;
         run("held answers");
         run("verdict timing");
         run("orders-off flush");
+        run("own cancel of a queued cancel");
+        run("rejects of dropped answers");
         run("session-loss sweep");
         run("O6 request rate");
         run("random", 1);

@@ -62,6 +62,9 @@ module tmq_oe_sendq_tb;
   logic removal_valid;
   logic removal_ready;
   removal_t removal;
+  logic [SESSION_W-1:0] cancel_session;
+  token_t cancel_token;
+  logic cancel_queued;
   logic sw_send_valid;
   logic sw_send_ready;
   logic [SESSION_W-1:0] sw_send_session;
@@ -102,6 +105,9 @@ module tmq_oe_sendq_tb;
       .removal_valid_o    (removal_valid),
       .removal_ready_i    (removal_ready),
       .removal_o          (removal),
+      .cancel_session_i   (cancel_session),
+      .cancel_token_i     (cancel_token),
+      .cancel_queued_o    (cancel_queued),
       .sw_send_valid_i    (sw_send_valid),
       .sw_send_ready_o    (sw_send_ready),
       .sw_send_session_i  (sw_send_session),
@@ -415,6 +421,36 @@ module tmq_oe_sendq_tb;
     end
   endfunction
 
+  // Ask for the token of a queued or removed message, or for any token
+  task automatic drive_cancel_lookup();
+    int unsigned session;
+    session = $urandom_range(SESSIONS - 1);
+    cancel_session = SESSION_W'(session);
+    cancel_token = token_t'($urandom);
+    if (chance(40) && queue[session].size() != 0) begin
+      cancel_token = queue[session][$urandom_range(queue[session].size() - 1)].token;
+    end else if (chance(40) && removals.size() != 0) begin
+      int unsigned pick;
+      pick = $urandom_range(removals.size() - 1);
+      cancel_session = SESSION_W'(removals[pick].session);
+      cancel_token = removals[pick].token;
+    end
+  endtask
+
+  // An unsent CANCEL: queued, or removed with its event not yet taken
+  function automatic bit cancel_expected(int unsigned session, token_t token);
+    foreach (queue[session][i]) begin
+      if (queue[session][i].kind == KIND_CANCEL && queue[session][i].token == token) return 1;
+    end
+    foreach (removals[i]) begin
+      if (removals[i].session == session && removals[i].kind == KIND_CANCEL &&
+          removals[i].token == token) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // Drive the inputs just after the edge
   task automatic drive_inputs();
     push_valid = 1'b0;
@@ -427,6 +463,7 @@ module tmq_oe_sendq_tb;
     tx_commit = 1'b0;
     tx_abort = 1'b0;
     removal_ready = chance(ready_percent);
+    drive_cancel_lookup();
     tx_word_ready = chance(70);
 
     // Drop the valids taken at the last edge
@@ -576,6 +613,12 @@ module tmq_oe_sendq_tb;
 
     check_status();
     check_transmit();
+
+    // Unsent cancels, before this edge changes the queues
+    if (cancel_queued !== cancel_expected(cancel_session, cancel_token)) begin
+      fail($sformatf("cancel lookup of session %0d token %h gave %b", cancel_session,
+                     cancel_token, cancel_queued));
+    end
 
     // An offered event keeps the verdict it was offered with
     if (removal_valid) begin
