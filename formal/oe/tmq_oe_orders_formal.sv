@@ -88,6 +88,9 @@ module tmq_oe_orders_formal
   logic                                 answer_valid;
   logic                                 answer_ready;
   answer_t                              answer;
+  logic           [      SESSION_W-1:0] cancel_session;
+  token_t                               cancel_token;
+  logic                                 cancel_queued;
   logic           [       SESSIONS-1:0] sweep_request;
   logic           [       SESSIONS-1:0] sweep_busy;
   logic                                 instrument_ready;
@@ -125,6 +128,9 @@ module tmq_oe_orders_formal
       .removal_valid_i   (removal_valid),
       .removal_ready_o   (removal_ready),
       .removal_i         (removal),
+      .cancel_session_o  (cancel_session),
+      .cancel_token_o    (cancel_token),
+      .cancel_queued_i   (cancel_queued),
       .answer_valid_i    (answer_valid),
       .answer_ready_o    (answer_ready),
       .answer_i          (answer),
@@ -307,6 +313,27 @@ module tmq_oe_orders_formal
   assign removal_new = removal_valid && !removal_held;
   assign answer_new  = answer_valid && !answer_held;
 
+  // The send queue's lookup of an unsent CANCEL: queued and not committed, its removal not taken
+  logic cancel_pick_ok;
+
+  assign cancel_pick_ok = cancel_token.slot < SLOT_W'(SLOTS);
+  assign cancel_queued = cancel_pick_ok && pending_q[PICK_W'(cancel_token.slot)] &&
+      !committed_q[PICK_W'(cancel_token.slot)] &&
+      kind_q[PICK_W'(cancel_token.slot)] == KIND_CANCEL &&
+      count_q[PICK_W'(cancel_token.slot)] == cancel_token.count &&
+      session_q[PICK_W'(cancel_token.slot)] == cancel_session;
+
+  // A CANCELED of the live order after the side's CANCEL was committed is that CANCEL's answer,
+  // since the exchange answers a cancel of a live order with it whichever of the two came first
+  logic answer_retires;
+
+  assign answer_retires = !noise ||
+      (answer.msg_type == MSG_CANCELED && pending_q[PICK_W'(answer.token.slot)] &&
+       committed_q[PICK_W'(answer.token.slot)] &&
+       kind_q[PICK_W'(answer.token.slot)] == KIND_CANCEL &&
+       count_q[PICK_W'(answer.token.slot)] == answer.token.count &&
+       session_q[PICK_W'(answer.token.slot)] == answer.session);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned i = 0; i < SLOTS; i++) begin
@@ -368,7 +395,7 @@ module tmq_oe_orders_formal
       if (removal_take) begin
         pending_q[PICK_W'(removal.message.slot)] <= 1'b0;
       end
-      if (answer_take && !noise) begin
+      if (answer_take && answer_retires) begin
         pending_q[PICK_W'(answer.token.slot)] <= 1'b0;
       end
 
@@ -499,6 +526,12 @@ module tmq_oe_orders_formal
     end
     if (answer_new && !noise_in) begin
       assume (answerable);
+
+      // The exchange cancels only an order that it holds, and rejects any other cancel
+      if (answer_accept_in && kind_q[answer_pick_in] == KIND_CANCEL) begin
+        assume (live_q[answer_pick_in] && live_count_q[answer_pick_in] == count_q[answer_pick_in] &&
+                live_session_q[answer_pick_in] == session_q[answer_pick_in]);
+      end
     end
     if (answer_new && noise_in) begin
       assume (noise_answer_in.token.slot < SLOT_W'(SLOTS) &&

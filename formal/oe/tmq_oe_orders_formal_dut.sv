@@ -44,6 +44,10 @@ module tmq_oe_orders_formal_dut
     output logic     removal_ready_o,
     input  removal_t removal_i,
 
+    output logic [SESSION_W-1:0] cancel_session_o,
+    output token_t               cancel_token_o,
+    input  logic                 cancel_queued_i,
+
     input  logic    answer_valid_i,
     output logic    answer_ready_o,
     input  answer_t answer_i,
@@ -113,6 +117,9 @@ module tmq_oe_orders_formal_dut
       .removal_valid_i     (removal_valid_i),
       .removal_ready_o     (removal_ready_o),
       .removal_i           (removal_i),
+      .cancel_session_o    (cancel_session_o),
+      .cancel_token_o      (cancel_token_o),
+      .cancel_queued_i     (cancel_queued_i),
       .answer_valid_i      (answer_valid_i),
       .answer_ready_o      (answer_ready_o),
       .answer_i            (answer_i),
