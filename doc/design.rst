@@ -2917,6 +2917,10 @@ for a batch with a byte limit, and takes the payload words of the batch one a cy
      - out, in, out
      - Removed order message (``removal_t``) with the answer for it: none after a reject
        verdict, SESSION_DOWN after orders-off, SESSION_LOST after loss
+   * - ``cancel_session_i``, ``cancel_token_i``, ``cancel_queued_o``
+     - in, in, out
+     - Lookup of an unsent CANCEL: the session's queue holds a CANCEL with the token, queued or
+       removed with its event not yet taken. Combinational.
    * - ``sw_send_valid_i``, ``sw_send_ready_o``, ``sw_send_session_i``, ``sw_send_length_i``
      - in, out, in, in
      - Software message from configuration
@@ -3019,7 +3023,8 @@ sizes with a behavioural transmit side that queries with random limits, takes th
 random back-pressure, and commits or aborts. A reference model written from the rules above
 checks every answer, word, last flag and checksum sum, the firm bytes and speculation offers,
 the unknown-verdict flag of each speculative frame, every removal event with its answer and
-the verdict it was offered with, the flush pulses, and the software message's end. Once a session has been quiet for ``3 x queue_depth + 16`` cycles, answers must be the
+the verdict it was offered with, the unsent-cancel lookup in every cycle, the flush pulses, and
+the software message's end. Once a session has been quiet for ``3 x queue_depth + 16`` cycles, answers must be the
 longest batch. Its phases are firm messages only, verdicts with rejects, speculation with late
 verdicts, full queues, orders-off and loss under traffic, everything at once with back-pressure
 on the removal events, and reset in mid-traffic with a push in the first cycle after reset.
@@ -3907,6 +3912,16 @@ record) as left by every older event of its instrument, whatever the kinds and s
 selects for E2 are computed one cycle earlier, so E2 only multiplexes. The row forwarded from E4
 is the row that E4 writes, after its session and verdict checks.
 
+Answers to an unsent cancel
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A CANCELED of the live count answers a cancel in flight only once its CANCEL has been sent. In
+the cycle an answer is taken, the unit looks its token up in the send queue of its session
+(``cancel_queued_i``) and compares it with the push of that cycle. The result travels with the
+event, and each push of a CANCEL with that token and session until the event's E3 sets it too,
+so E3 knows whether the CANCEL was still unsent when the answer came. An unsent one makes the
+CANCELED the exchange's own cancel, and the flight stays.
+
 Verdicts and held answers
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -3999,6 +4014,10 @@ Ports
    * - ``removal_valid_i``, ``removal_ready_o``, ``removal_i``
      - in, out, in
      - Message removed from a send queue (``removal_t``), with the reject it answers by
+   * - ``cancel_session_o``, ``cancel_token_o``, ``cancel_queued_i``
+     - out, out, in
+     - Session and token of the offered answer, and whether the send queue holds that CANCEL
+       unsent
    * - ``answer_valid_i``, ``answer_ready_o``, ``answer_i``
      - in, out, in
      - Exchange answer from the decoder (``answer_t``)
@@ -4068,7 +4087,9 @@ write outcome against a reference written from the event table, per side and in 
 tests cover the reset sweep, every request reject, every answer kind, executions, unmatched
 answers, review cases O1, O4, O6, O8, O9 (through a forced count in the small build only),
 O10 (the ports stay closed through the reset sweep) and O11, held answers and verdict
-mismatches, verdicts before, at and after the queue write, orders-off and a session loss with
+mismatches, verdicts before, at and after the queue write, the exchange's own cancel of an
+order whose CANCEL is still queued, REJECTS for immediate rejects whose verdict passes or
+rejects 1 to 8 cycles after the request, orders-off and a session loss with
 sides in flight, live and waiting for verdicts, and random traffic on fixed seeds with
 back-pressure on the ack and fill ports. With verdicts on, the default build takes 256 requests
 in 256 cycles. ``make unit`` runs it, and ``make lint-oe`` lints the unit and the testbench. The
@@ -4151,16 +4172,18 @@ and you can run one alone with ``sby -f tmq_oe_flight.sby prove`` in ``formal/oe
 The orders harness (``tmq_oe_orders_formal``) serves three proofs through its ``CHECK``
 parameter. It replaces the send queue and the exchange with a model that keeps, for each side,
 the message pushed for it, its verdict as the send queue learns it, whether it was committed,
-and whether a flush marked it, and for the exchange each side's live token. Its environment may
-do any of the following in a cycle:
+and whether a flush marked it, and for the exchange each side's live token. The model answers
+the unsent-cancel lookup from the message that it keeps. Its environment may do any of the
+following in a cycle:
 
 - offer a request (any kind, slot or instrument, malformed ones included) and a verdict of any
   pass and slot, each held until taken, with the verdict port on or off for the whole run;
 - commit a queued message whose verdict passed, or offer the removal of a queued message that
   a flush marked or whose verdict rejects, with SESSION_DOWN, SESSION_LOST or no answer;
-- offer the exchange's answer to a committed message (an accept or a reject with any reason),
-  an execution of any count, a message of an unknown type, or the exchange's own cancel of a
-  live order;
+- offer the exchange's answer to a committed message (an accept or a reject with any reason,
+  but a CANCELED only while the exchange holds the order), an execution of any count, a message
+  of an unknown type, or the exchange's own cancel of a live order, which is the answer of a
+  committed CANCEL of that order;
 - pulse orders-off or a loss for a session, close or open it for orders, and request its sweep
   once no queued message of it is left, and write any instrument record.
 

@@ -3855,11 +3855,12 @@ well formed, or that arrives on a session other than the instrument's, matches n
        checked)
      - Live count becomes that count, nothing in flight
      - Ack status 0
-   * - CANCELED of the live count with a cancel in flight
+   * - CANCELED of the live count with a cancel in flight whose CANCEL has been sent
      - Not live, nothing in flight
      - Ack status 0
-   * - CANCELED of the live count with no cancel in flight (the exchange's own cancel)
-     - Not live
+   * - CANCELED of the live count with no cancel in flight, or with a cancel in flight whose
+       CANCEL is still unsent (the exchange's own cancel)
+     - Not live. A cancel in flight stays in flight.
      - None. Counted (EXCHANGE_CANCELS, not UNMATCHED), latched in UNMATCHED_INFO and
        UNMATCHED_TOKEN, and IRQ_STATUS bit 5 is set.
    * - REJECTED of the count in flight, reason 1
@@ -3878,6 +3879,15 @@ well formed, or that arrives on a session other than the instrument's, matches n
 
 An execution of the old token after a replace, which the exchange sends when the old order
 traded before the replace took effect, is a fill like any other.
+
+A CANCEL is unsent while its message is in its send queue, which includes a speculative frame
+that has not committed, and while its removal from the queue has not yet reached the order
+table. The exchange cannot answer a CANCEL that it has not received, so a CANCELED that the
+block receives in that time is the exchange's own cancel. The cancel then stays in flight until
+its own answer, which is one of the following: the exchange's REJECTED once the CANCEL has been
+sent (usually reason 1, since the order is gone), the removal's SESSION_DOWN or SESSION_LOST,
+or none from the block when its verdict rejects. A request for the side meanwhile is rejected
+IN_FLIGHT.
 
 Every request taken at the port gets exactly one answer on the ack port, except a request whose
 verdict is a reject, which gets none from the block because the verdict's source answers it.
