@@ -423,8 +423,8 @@ module tmq_oe_sendq_tb;
 
   // Ask for the token of a queued or removed message, or for any token
   task automatic drive_cancel_lookup();
-    int unsigned session;
-    session = $urandom_range(SESSIONS - 1);
+    session_t session;
+    session = session_t'($urandom_range(SESSIONS - 1));
     cancel_session = SESSION_W'(session);
     cancel_token = token_t'($urandom);
     if (chance(40) && queue[session].size() != 0) begin
@@ -615,7 +615,7 @@ module tmq_oe_sendq_tb;
     check_transmit();
 
     // Unsent cancels, before this edge changes the queues
-    if (cancel_queued !== cancel_expected(cancel_session, cancel_token)) begin
+    if (cancel_queued !== cancel_expected(32'(cancel_session), cancel_token)) begin
       fail($sformatf("cancel lookup of session %0d token %h gave %b", cancel_session,
                      cancel_token, cancel_queued));
     end
