@@ -67,6 +67,7 @@ module tmq_oe_sendq_formal_dut
   // Unused outputs
   /* verilator lint_off UNUSEDSIGNAL */
   removal_t    removal;
+  logic        cancel_queued;
   logic        sw_send_dropped;
   sendq_sum_t  tx_sum;
   logic [63:0] tx_word;
@@ -85,6 +86,9 @@ module tmq_oe_sendq_formal_dut
       .removal_valid_o    (removal_valid_o),
       .removal_ready_i    (removal_ready_i),
       .removal_o          (removal),
+      .cancel_session_i   ('0),
+      .cancel_token_i     ('0),
+      .cancel_queued_o    (cancel_queued),
       .sw_send_valid_i    (sw_send_valid_i),
       .sw_send_ready_o    (sw_send_ready_o),
       .sw_send_session_i  (sw_send_session_i),

@@ -22,6 +22,10 @@ module tmq_oe_sendq_removal_view
     input  logic     removal_ready_i,
     output removal_t removal_o,
 
+    input  logic [SESSION_W-1:0] cancel_session_i,
+    input  token_t               cancel_token_i,
+    output logic                 cancel_queued_o,
+
     input  logic                                 sw_send_valid_i,
     output logic                                 sw_send_ready_o,
     input  logic [    SESSION_W-1:0]             sw_send_session_i,
