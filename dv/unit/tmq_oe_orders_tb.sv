@@ -464,13 +464,13 @@ module tmq_oe_orders_tb;
     // taken, or taken and not yet pushed
     function automatic bit cancel_queued_in(int unsigned session, token_t token);
       if (session >= SESSIONS) return 1'b0;
-      foreach (queues[session][i]) begin
+      for (int i = 0; i < queues[session].size(); i++) begin
         if (queues[session][i].message.kind == KIND_CANCEL &&
             queues[session][i].message.token == token) begin
           return 1'b1;
         end
       end
-      foreach (removals[i]) begin
+      for (int i = 0; i < removals.size(); i++) begin
         if (removals[i].removal.session == SESSION_W'(session) &&
             removals[i].removal.message.kind == KIND_CANCEL &&
             removals[i].removal.message.token == token) begin
@@ -483,7 +483,7 @@ module tmq_oe_orders_tb;
     function automatic bit cancel_unsent(int unsigned session, token_t token);
       if (cancel_queued_in(session, token)) return 1'b1;
       if (token.slot >= SLOTS) return 1'b0;
-      foreach (expected[token.slot][i]) begin
+      for (int i = 0; i < expected[token.slot].size(); i++) begin
         if (expected[token.slot][i].kind == EXPECT_PUSH &&
             expected[token.slot][i].message.kind == KIND_CANCEL &&
             expected[token.slot][i].message.token == token) begin
