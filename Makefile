@@ -77,7 +77,7 @@ OE_SESSION_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_oe_session_timer.sv rtl/tmq_oe_s
   rtl/tmq_oe_session_receive.sv rtl/tmq_oe_session_tcp.sv rtl/tmq_oe_session.sv dv/unit/tmq_oe_session_tb.sv
 OE_RX := tmq_oe_rx
 OE_RX_TB_TOP := tmq_oe_rx_tb
-OE_RX_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_oe_rx_assemble.sv rtl/tmq_oe_rx.sv dv/unit/tmq_oe_rx_tb.sv
+OE_RX_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_oe_rx_options.sv rtl/tmq_oe_rx_assemble.sv rtl/tmq_oe_rx.sv dv/unit/tmq_oe_rx_tb.sv
 OE_ORDERS := tmq_oe_orders
 OE_ORDERS_TB_TOP := tmq_oe_orders_tb
 OE_ORDERS_SOURCES := rtl/tmq_oe_pkg.sv rtl/tmq_ram_pkg.sv rtl/tmq_ram_1r1w.sv -f $(MACROS_F) \

@@ -23,6 +23,7 @@ rtl/tmq_oe_session_limits.sv
 rtl/tmq_oe_session_receive.sv
 rtl/tmq_oe_session_tcp.sv
 rtl/tmq_oe_session.sv
+rtl/tmq_oe_rx_options.sv
 rtl/tmq_oe_rx_assemble.sv
 rtl/tmq_oe_rx.sv
 rtl/tmq_oe_top.sv

@@ -89,8 +89,8 @@ module tmq_oe_rx
   logic             [          3:0]       offset_words_q;
   logic             [          7:0]       flags_q;
   logic             [ WINDOW_W-1:0]       peer_window_q;
-  logic                                   mss_valid_q;
-  logic             [         15:0]       mss_q;
+  logic                                   mss_valid;
+  logic             [         15:0]       mss;
 
   // Checksums
   pair_t                                  ip_sum_q;
@@ -411,32 +411,37 @@ module tmq_oe_rx
     end
   end
 
-  // Window, MSS option, and the end of the header
+  // Window and the end of the header
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       peer_window_q <= '0;
-      mss_valid_q   <= 1'b0;
-      mss_q         <= '0;
       covered_q     <= 1'b0;
     end else begin
       if (at_beat[0]) begin
-        mss_valid_q <= 1'b0;
-        mss_q       <= '0;
-        covered_q   <= 1'b0;
+        covered_q <= 1'b0;
       end
       if (at_beat[6]) begin
         peer_window_q <= {head_byte[0], head_byte[1]};
-        // Only a first option is read, where the usual stacks put the MSS
-        mss_valid_q   <= offset_words_q >= 4'd6 && head_byte[6] == 8'd2 && head_byte[7] == 8'd4;
-      end
-      if (at_beat[7]) begin
-        mss_q <= mss_valid_q ? {head_byte[0], head_byte[1]} : '0;
       end
       if (head_valid_q && head_beat_q >= beat_t'(3) && covers) begin
         covered_q <= 1'b1;
       end
     end
   end
+
+  // MSS option, wherever it sits in the option list
+  tmq_oe_rx_options #(
+      .BEAT_W(BEAT_W)
+  ) u_options (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .beat_valid_i  (head_valid_q),
+      .beat_data_i   (head_data_q),
+      .beat_index_i  (head_beat_q),
+      .offset_words_i(offset_words_q),
+      .mss_valid_o   (mss_valid),
+      .mss_o         (mss)
+  );
 
   // Trim the payload to the bytes from rcv_nxt up to the window's right edge
   assign window_open = window_q != '0;
@@ -538,8 +543,8 @@ module tmq_oe_rx
           length: length_q,
           kept: kept_q,
           acceptable: acceptable_q,
-          mss_valid: mss_valid_q,
-          mss: mss_q
+          mss_valid: mss_valid,
+          mss: mss
       };
 
   // Count kept frames with their kept bytes, and drops by reason

@@ -107,6 +107,7 @@ module tmq_oe_rx_tb;
   int unsigned summaries_checked;
   int unsigned ring_writes;
   int unsigned quiet_violations;
+  int unsigned mss_lanes[8];
   int unsigned reported;
   int passed;
   int failed;
@@ -345,6 +346,32 @@ module tmq_oe_rx_tb;
     end
   endfunction
 
+  // Walk the option list by kinds and lengths up to the data offset. A length below 2 or past
+  // the data offset ends the walk, and of several MSS options the last counts.
+  function automatic void parse_options(byte_q b, output logic mss_valid, output logic [15:0] mss);
+    int unsigned options_end = 34 + 4 * int'(b[46][7:4]);
+    int unsigned at = 54;
+    mss_valid = 1'b0;
+    mss = '0;
+    while (at < options_end) begin
+      int unsigned length;
+      if (b[at] == 8'd0) break;
+      if (b[at] == 8'd1) begin
+        at++;
+        continue;
+      end
+      if (at + 1 >= options_end) break;
+      length = int'(b[at+1]);
+      if (length < 2 || at + length > options_end) break;
+      if (b[at] == 8'd2 && length == 4) begin
+        mss_valid = 1'b1;
+        mss       = 16'(get_be(b, at + 2, 2));
+        mss_lanes[at%8]++;
+      end
+      at += length;
+    end
+  endfunction
+
   // Compare the summary in the cycle it is due and apply it as the session unit would
   function automatic void check_frame(frame_t f);
     bit summary_due;
@@ -411,10 +438,7 @@ module tmq_oe_rx_tb;
     expected.length     = 16'(length);
     expected.kept       = 16'(kept);
     expected.acceptable = acceptable;
-    if (offset >= 24 && b[54] == 8'd2 && b[55] == 8'd4) begin
-      expected.mss_valid = 1'b1;
-      expected.mss       = 16'(get_be(b, 56, 2));
-    end
+    parse_options(b, expected.mss_valid, expected.mss);
     summaries_checked++;
     check(summary == expected, $sformatf("summary %p, expected %p", summary, expected));
 
@@ -872,6 +896,85 @@ module tmq_oe_rx_tb;
     phase_end("sessions, options and flags");
   endtask
 
+  // Option list of count bytes: NOPs, MSS options, other kinds by their lengths, sometimes
+  // an end of list, a malformed length or an MSS option of the wrong length
+  function automatic byte_q random_options(int unsigned count);
+    byte_q options;
+    while (options.size() < count) begin
+      int unsigned left = count - options.size();
+      int unsigned pick = $urandom_range(99);
+      if (pick < 30) begin
+        options.push_back(8'd1);
+      end else if (pick < 55 && left >= 4) begin
+        options.push_back(8'd2);
+        options.push_back(8'd4);
+        options.push_back(8'($urandom));
+        options.push_back(8'($urandom));
+      end else if (pick < 80 && left >= 2) begin
+        int unsigned length = $urandom_range(2, left < 10 ? left : 10);
+        options.push_back(chance(20) ? 8'd2 : 8'($urandom_range(3, 254)));
+        options.push_back(8'(length));
+        repeat (length - 2) options.push_back(8'($urandom));
+      end else if (pick < 85) begin
+        options.push_back(8'd0);
+      end else if (pick < 92) begin
+        options.push_back(8'($urandom_range(2, 30)));
+        options.push_back(8'($urandom_range(1) == 0 ? $urandom_range(1) : $urandom_range(11, 255)));
+      end else begin
+        options.push_back(8'($urandom));
+      end
+    end
+    while (options.size() > count) void'(options.pop_back());
+    return options;
+  endfunction
+
+  // Segments whose MSS option sits anywhere in the list, in order with the stream
+  task automatic phase_options(int unsigned frames);
+    byte_q options;
+    byte_q payload;
+    byte_q bytes;
+    byte_q none;
+    phase_start("option lists");
+    connect(2);
+
+    // MSS 200 after two NOPs, after one NOP with NOP and end of list behind it, and first
+    options = '{8'd1, 8'd1, 8'd2, 8'd4, 8'h00, 8'hc8, 8'd0, 8'd0};
+    send(segment(2, stream_seq[2] - 1, 32'h5555_0001, 8'h12, 16'd4000, none, options));
+    options = '{8'd1, 8'd2, 8'd4, 8'h00, 8'hc8, 8'd1, 8'd0, 8'd0};
+    send(segment(2, stream_seq[2] - 1, 32'h5555_0001, 8'h12, 16'd4000, none, options));
+    options = '{8'd2, 8'd4, 8'h00, 8'hc8};
+    send(segment(2, stream_seq[2] - 1, 32'h5555_0001, 8'h12, 16'd4000, none, options));
+
+    // An MSS option after the end of list, and one cut by the data offset
+    options = '{8'd1, 8'd0, 8'd2, 8'd4, 8'h00, 8'hc8, 8'd0, 8'd0};
+    send(segment(2, stream_seq[2] - 1, 32'h5555_0001, 8'h12, 16'd4000, none, options));
+    options = '{8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd2, 8'd4};
+    send(segment(2, stream_seq[2] - 1, 32'h5555_0001, 8'h12, 16'd4000, '{8'h00, 8'hc8}, options));
+    drain();
+
+    // Random lists of every length, with payload behind some
+    for (int n = 0; n < frames; n++) begin
+      int unsigned count = $urandom_range(chance(30) ? 0 : 6);
+      options = random_options(4 * $urandom_range(1, 10));
+      if (room(2) < 20) begin
+        drain();
+        consume_all();
+      end
+      payload = stream_bytes(2, send_next[2], count);
+      bytes = segment(2, stream_seq[2] + send_next[2], 32'h5555_0001, 8'h10, 16'd4000, payload,
+                      options);
+      send(bytes, chance(50) ? 0 : 20);
+      send_next[2] += count;
+    end
+    phase_end("option lists");
+    begin
+      string lanes = "";
+      foreach (mss_lanes[k]) lanes = {lanes, $sformatf(" %0d", mss_lanes[k])};
+      $display("rx: MSS options read so far by start lane 0 to 7:%s", lanes);
+    end
+    consume_all();
+  endtask
+
   // Reset while frames are on the port, then the sweep, then traffic again
   task automatic phase_reset();
     phase_start("reset in mid-traffic");
@@ -936,6 +1039,7 @@ module tmq_oe_rx_tb;
     summaries_checked = 0;
     ring_writes = 0;
     quiet_violations = 0;
+    foreach (mss_lanes[k]) mss_lanes[k] = 0;
     for (int i = 0; i < COUNTERS; i++) begin
       counts_seen[i] = 0;
       counts_expected[i] = 0;
@@ -976,6 +1080,7 @@ module tmq_oe_rx_tb;
     phase_odd(300);
     phase_failures();
     phase_sessions();
+    phase_options(400);
     phase_reset();
     phase_random(600);
 
