@@ -547,12 +547,11 @@ module tmq_oe_rx
           mss: mss
       };
 
-  // Count kept frames with their kept bytes, and drops by reason
+  // Count kept frames and drops by reason. The session unit counts the bytes it commits.
   always_comb begin
     count_step_o = '0;
     if (summary_valid_q && !closed_q) begin
       count_step_o[COUNT_RX_FRAMES] = COUNT_STEP_W'(1);
-      count_step_o[COUNT_RX_BYTES]  = kept_q;
     end
     if (drop_valid_q) begin
       count_step_o[COUNT_DROPS+32'(drop_reason_q)] = COUNT_STEP_W'(1);

@@ -66,6 +66,9 @@ module tmq_oe_session
   logic             [SESSION_W-1:0] heartbeat_pick;
   session_status_t  [ SESSIONS-1:0] status;
 
+  // Payload bytes committed by each session
+  logic [SESSIONS-1:0][15:0] received;
+
   // Count clock cycles to one tick every TICK_DIVIDER cycles, none at 0
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,7 +130,8 @@ module tmq_oe_session
         .orders_open_o      (orders_open_o[s]),
         .sweep_request_o    (sweep_request_o[s]),
         .sweep_busy_i       (sweep_busy_i[s]),
-        .duplicate_o        (duplicate[s])
+        .duplicate_o        (duplicate[s]),
+        .received_o         (received[s])
     );
   end
 
@@ -158,12 +162,13 @@ module tmq_oe_session
     end
   end
 
-  // Duplicate ACKs are the only counter of this unit
+  // Duplicate ACKs, and payload bytes committed to the receive rings
   always_comb begin
     count_step_o = '0;
     for (int unsigned s = 0; s < SESSIONS; s++) begin
       count_step_o[COUNT_DUPLICATE_ACKS] = count_step_o[COUNT_DUPLICATE_ACKS] +
           COUNT_STEP_W'(duplicate[s]);
+      count_step_o[COUNT_RX_BYTES] = count_step_o[COUNT_RX_BYTES] + COUNT_STEP_W'(received[s]);
     end
   end
 

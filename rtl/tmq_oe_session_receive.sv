@@ -61,6 +61,7 @@ module tmq_oe_session_receive
     output logic [ SEQ_W-1:0] committed_o,
     output logic [FREE_W-1:0] free_base_o,
     output logic              fin_o,
+    output logic [      15:0] received_o,
 
     output logic       state_valid_o,
     output tcp_state_e state_o,
@@ -111,6 +112,7 @@ module tmq_oe_session_receive
   logic [WINDOW_W-1:0] window_q;
   logic                empty_q;
   logic                kept_q;
+  logic [        15:0] kept_bytes_q;
   logic                acceptable_q;
   logic                ack_above_una_q;
   logic                ack_beyond_q;
@@ -132,6 +134,7 @@ module tmq_oe_session_receive
   seq_t                committed_q;
   logic [  FREE_W-1:0] free_base_q;
   logic [        15:0] mss_q;
+  logic [        15:0] received_q;
 
   // Decisions
   logic                flag_fin;
@@ -163,6 +166,7 @@ module tmq_oe_session_receive
       window_q <= summary_i.window;
       empty_q <= summary_i.length == '0;
       kept_q <= summary_i.kept != '0;
+      kept_bytes_q <= summary_i.kept;
       acceptable_q <= summary_i.acceptable;
       ack_above_una_q <= precedes(snd_una_i, summary_i.ack);
       ack_beyond_q <= precedes(snd_max_i, summary_i.ack);
@@ -336,6 +340,17 @@ module tmq_oe_session_receive
       end
     end
   end
+
+  // Count the payload bytes committed to the ring, a cycle after the commit
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      received_q <= '0;
+    end else begin
+      received_q <= keep_o ? kept_bytes_q : '0;
+    end
+  end
+
+  assign received_o = received_q;
 
   assert property (@(posedge clk) disable iff (!rst_ni) summary_valid_i |-> !valid_q)
   else $error("tmq_oe_session_receive: summary while the previous one waits");

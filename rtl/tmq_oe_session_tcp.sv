@@ -53,7 +53,8 @@ module tmq_oe_session_tcp
     output logic sweep_request_o,
     input  logic sweep_busy_i,
 
-    output logic duplicate_o
+    output logic        duplicate_o,
+    output logic [15:0] received_o
 );
 
   localparam int unsigned RX_RING = CFG.rx_ring_bytes;
@@ -337,6 +338,7 @@ module tmq_oe_session_tcp
       .committed_o    (rx_committed),
       .free_base_o    (rx_free_base),
       .fin_o          (rx_fin),
+      .received_o     (received_o),
       .state_valid_o  (rx_state_valid),
       .state_o        (rx_state),
       .finished_o     (rx_finished),

@@ -447,10 +447,9 @@ module tmq_oe_rx_tb;
       step_expected[COUNT_DROPS+32'(DROP_NO_SESSION)] = 1;
       counts_expected[COUNT_DROPS+32'(DROP_NO_SESSION)]++;
     end else begin
+      // RX_BYTES is stepped by the session unit, which commits the bytes
       step_expected[COUNT_RX_FRAMES] = 1;
-      step_expected[COUNT_RX_BYTES]  = COUNT_STEP_W'(kept);
       counts_expected[COUNT_RX_FRAMES]++;
-      counts_expected[COUNT_RX_BYTES] += longint'(kept);
     end
     check(count_step == step_expected, "counter steps of a kept frame");
     fin_next = flags[TCP_FIN] && acceptable && data_state(state[s]) && kept == length - behind &&

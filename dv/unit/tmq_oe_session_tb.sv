@@ -105,6 +105,7 @@ module tmq_oe_session_tb;
   int unsigned heartbeats_seen[SESSIONS];
   int unsigned duplicates_seen;
   int unsigned foreign_steps;
+  int unsigned rx_bytes_seen;
   longint sweep_cycle[SESSIONS];
   longint flush_cycle[SESSIONS];
   bit drain[SESSIONS];
@@ -207,6 +208,8 @@ module tmq_oe_session_tb;
       for (int i = 0; i < COUNTERS; i++) begin
         if (i == COUNT_DUPLICATE_ACKS) begin
           duplicates_seen += int'(count_step[i]);
+        end else if (i == COUNT_RX_BYTES) begin
+          rx_bytes_seen += int'(count_step[i]);
         end else if (count_step[i] != '0) begin
           foreign_steps++;
         end
@@ -230,7 +233,7 @@ module tmq_oe_session_tb;
   endtask
 
   task automatic end_case();
-    expect_that(foreign_steps == 0, "a counter other than DUPLICATE_ACKS stepped");
+    expect_that(foreign_steps == 0, "a counter other than DUPLICATE_ACKS and RX_BYTES stepped");
     if (case_errors == 0) begin
       passed++;
       $display("test: %s passed", case_name);
@@ -282,6 +285,7 @@ module tmq_oe_session_tb;
     end
     duplicates_seen = 0;
     foreign_steps   = 0;
+    rx_bytes_seen   = 0;
     idle(3);
     rst_n = 1'b1;
     idle(2);
@@ -1030,6 +1034,31 @@ module tmq_oe_session_tb;
     end_case();
   endtask
 
+  // RX_BYTES counts the payload committed to the ring, not that of a segment the session drops
+  task automatic case_rx_bytes_committed();
+    seq_t next;
+    begin_case("rx_bytes_committed");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    next = status[0].rcv_nxt;
+    for (int n = 1; n <= 4; n++) begin
+      receive_segment(0, FLAG_ACK, next, status[0].snd_max + 1000, PEER_WINDOW, 8 * n, 8 * n, 1'b1);
+      expect_that(want[0].ack, $sformatf("ACK owed for the ACK beyond snd_max, %0d bytes", 8 * n));
+      expect_that(status[0].rcv_nxt == next, "rcv_nxt kept");
+      send_segment(0, SEGMENT_ACK, want[0].snd_nxt, 0, FLAG_ACK, 1'b1);
+    end
+    idle(2);
+    expect_that(rx_bytes_seen == 0, $sformatf(
+                "RX_BYTES stepped by %0d for dropped segments", rx_bytes_seen));
+
+    // A segment with a good ACK is committed and counted
+    receive_segment(0, FLAG_ACK, next, status[0].snd_una, PEER_WINDOW, 12, 12, 1'b1);
+    idle(2);
+    expect_that(status[0].rcv_nxt == next + 12, "payload kept");
+    expect_that(rx_bytes_seen == 12, $sformatf("RX_BYTES stepped by %0d, expected 12", rx_bytes_seen
+                ));
+    end_case();
+  endtask
+
   task automatic case_closed_frame();
     begin_case("closed_frame");
     receive_segment(1, FLAG_ACK, 32'h100, 32'h5555_0000, 16'd100, 8, 0, 1'b0);
@@ -1317,6 +1346,7 @@ module tmq_oe_session_tb;
     case_fin_resend();
     case_syn_on_established();
     case_ack_beyond_snd_max();
+    case_rx_bytes_committed();
     case_closed_frame();
     case_rst_in_window();
     case_fin_wait_2_timeout();
