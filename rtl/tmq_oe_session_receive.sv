@@ -134,7 +134,8 @@ module tmq_oe_session_receive
   seq_t                committed_q;
   logic [  FREE_W-1:0] free_base_q;
   logic [        15:0] mss_q;
-  logic [        15:0] received_q;
+  logic                received_q;
+  logic [        15:0] received_bytes_q;
 
   // Decisions
   logic                flag_fin;
@@ -341,16 +342,19 @@ module tmq_oe_session_receive
     end
   end
 
-  // Count the payload bytes committed to the ring, a cycle after the commit
+  // Count the payload bytes committed to the ring, a cycle after the commit. The byte count is
+  // registered apart from the commit flag to keep keep_o's load to one flop.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      received_q <= '0;
+      received_q <= 1'b0;
+      received_bytes_q <= '0;
     end else begin
-      received_q <= keep_o ? kept_bytes_q : '0;
+      received_q <= keep_o;
+      received_bytes_q <= kept_bytes_q;
     end
   end
 
-  assign received_o = received_q;
+  assign received_o = received_q ? received_bytes_q : '0;
 
   assert property (@(posedge clk) disable iff (!rst_ni) summary_valid_i |-> !valid_q)
   else $error("tmq_oe_session_receive: summary while the previous one waits");
