@@ -2509,7 +2509,8 @@ ports.
      - Transmit rings of all sessions in one 2,048 x 64 RAM, receive rings in four banks of
        512 x 64
    * - ``tmq_oe_rx``
-     - Parsing at one beat a cycle, checks and drops, trimming, word assembly
+     - Parsing at one beat a cycle, the TCP option list, checks and drops, trimming, word
+       assembly
    * - ``tmq_oe_decode``
      - Message framing from committed bytes, answers, the software receive FIFO
    * - ``tmq_oe_session``
@@ -3498,7 +3499,8 @@ The session takes the ACK and window of a payload segment that starts beyond rcv
 advertised window, although the receive unit marks it not acceptable, and owes an ACK for it.
 Kept bytes count only in ESTABLISHED, FIN_WAIT_1 and FIN_WAIT_2 and only for a segment whose
 ACK the session takes. The receive unit must therefore follow ``committed`` and ``rcv_nxt`` of
-``session_receive_t`` rather than the bytes it kept.
+``session_receive_t`` rather than the bytes it kept. For the same reason the session unit, not
+the receive unit, steps RX_BYTES, by the bytes of each commit in the cycle after it.
 
 The advertised window is ``rx_ring_bytes`` minus committed plus consumed, capped at 65,535,
 and is computed in the cycle that committed changes, so rcv_nxt, committed and the window always
@@ -3632,7 +3634,7 @@ Ports
      - ESTABLISHED with ORDERS_ON, and the sweep of the orders unit
    * - ``count_step_o``
      - out
-     - Counter steps, DUPLICATE_ACKS only
+     - Counter steps, DUPLICATE_ACKS and RX_BYTES
 
 Decisions beyond the specification
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -3657,16 +3659,16 @@ are the handshake, SYN retries with doubling up to the retry limit, RST and a wr
 SYN_SENT, data acknowledged, duplicate ACKs, timeouts with doubling up to the retry limit, window
 updates, the delayed ACK, probes, FIN both ways, simultaneous close, TIME_WAIT with a FIN again,
 a FIN resent on the last resent segment, SYN on an established session, an ACK beyond snd_max,
-a segment for a closed session, RSTs in and out of the window, the session end after ABORT,
-after a protocol error and with a partial message, a stopped tick, and reset in mid-traffic
-with a CONNECT right after it. Each counterexample and rule of the protocol models has a case
+RX_BYTES for payload dropped with such an ACK and for committed payload, a segment for a closed
+session, RSTs in and out of the window, the session end after ABORT, after a protocol error and
+with a partial message, a stopped tick, and reset in mid-traffic with a CONNECT right after it. Each counterexample and rule of the protocol models has a case
 of its own: a third duplicate ACK meeting a frame on the wire, an ACK past snd_nxt during a
 resend, an ACK ending mid-word, a resend bounded by the window, acceptance of segments beyond
 rcv_nxt, a receive ring smaller than the MSS, the FIN_WAIT_2 timeout and a commit after
-ORDERS_OFF. All 32 cases pass in the simulator and in Verilator with assertions on. The unit
+ORDERS_OFF. All 33 cases pass in the simulator and in Verilator with assertions on. The unit
 passes both lint tools and the elaboration check for latches, loops and undriven nets on its
 own. Synthesized alone with four sessions at the slow corner with the project's constraints, it
-has 28,352 cells, 5,085 of them registers, and a worst setup slack of +692 ps against the
+has 27,530 cells, 5,217 of them registers, and a worst setup slack of +550 ps against the
 1,739 ps clock before layout. Its worst paths run from the summary and segment-report inputs
 into the compare stage and the retransmission count. It has not been placed and routed.
 
@@ -3676,8 +3678,9 @@ Order-entry receive
 The receive unit (``tmq_oe_rx``) parses each frame of the MAC receive port at one beat a cycle,
 checks it, matches it to a session, trims its payload against the session's rcv_nxt and window,
 and writes the kept bytes into the session's receive ring as whole words. At the end of a frame
-that passes every check it gives the session unit a ``segment_summary_t``. The word assembly
-sits in a submodule (``tmq_oe_rx_assemble``).
+that passes every check it gives the session unit a ``segment_summary_t``. The walk of the TCP
+option list and the word assembly sit in submodules (``tmq_oe_rx_options`` and
+``tmq_oe_rx_assemble``).
 
 Every beat is registered once as it arrives. In this header stage each field is taken from its
 beat by the beat's number in the frame, and the IP and TCP checksums are summed. Each sum is
@@ -3714,6 +3717,26 @@ window's right edge, min(length - (rcv_nxt - SEQ), window), and they are kept on
 these hold: the checks up to the IP checksum pass, the session is matched and not CLOSED, its
 state is ESTABLISHED, FIN_WAIT_1 or FIN_WAIT_2, ACK is set, SYN and RST are clear, the window is
 open, and the payload reaches past rcv_nxt. Otherwise the summary reports 0 kept bytes.
+
+Option list
+^^^^^^^^^^^
+
+The options run from byte 54 (lane 6 of beat 6) to the data offset, at most byte 93 in beat 11,
+so a list spans up to six beats and a beat can hold eight option starts. Walking a beat's
+starts one after another in a cycle would chain eight kind and length decodes, so the walk is
+split. In the header stage every lane of the beat is first taken as an option start, which
+gives either the next start in the same beat (one-hot) or where the list goes on past the beat.
+Three doubling levels then follow these steps, each level one AND-OR deep because the steps are
+one-hot, and give for every lane the set of starts it reaches in the beat and where that chain
+leaves the beat. The start at which the last beat left off picks one of the eight results.
+
+Between beats the unit carries the next start, counted from the next beat's lane 0, a stop
+after an end of list or a bad length, or an option starting in lane 7 whose length byte opens
+the next beat. An MSS option starting in lane 5 or 6 leaves its value to the next beat, which
+completes it. A lane counts as an MSS option only when its kind is 2, its length is 4 and the
+option ends at or before the data offset. The walk is reset at beat 6 and ``mss_valid`` and
+``mss`` are cleared at beat 0, so both are settled in the cycle after the last beat, when the
+summary is taken.
 
 Word assembly
 ^^^^^^^^^^^^^
@@ -3772,7 +3795,7 @@ Ports
      - Receive ring write to the buffers unit, word address within the session's ring
    * - ``count_step_o``
      - out
-     - Counter steps: RX_FRAMES and RX_BYTES for a kept frame, DROPS + reason for a drop
+     - Counter steps: RX_FRAMES for a kept frame, DROPS + reason for a drop
 
 Timing
 ^^^^^^
@@ -3808,8 +3831,8 @@ Decisions beyond the specification
   as LENGTH.
 * A fragment is a frame with MF set or a nonzero fragment offset. DF and the reserved flag bit
   are ignored.
-* The MSS option is read only as the first option (bytes 54 to 57 with a data offset of 6 or
-  more), where the usual stacks place it. Elsewhere ``mss_valid`` is low and ``mss`` is 0.
+* Every segment's summary carries the MSS option found in its list, although only the
+  SYN-ACK's is used. Without one ``mss_valid`` is low and ``mss`` is 0.
 * A segment for a CLOSED session that passes every other check gives a summary with 0 kept bytes
   and counts as NO_SESSION. With the MAC error flag it counts as NO_SESSION and gives no summary.
 
@@ -3826,13 +3849,18 @@ frames during reset and the sweep, 300 back-to-back minimum frames, frames with 
 drop reason with a frame that fails two checks, trimming at both edges of the window and every
 acceptability case, payload at odd offsets across frames, failing and refused frames after good
 ones, closed and shared sessions, the MSS option and other options, SYN, RST, FIN and missing
-ACK, a reset in mid-traffic, and 600 random frames with corruption, truncation, padding and
-trailing bytes. It passes with 4,188 checks in the simulator and with assertions on in Verilator.
+ACK, option lists, a reset in mid-traffic, and 600 random frames with corruption, truncation,
+padding and trailing bytes. The bench walks each option list itself by the specification's
+rules. The option lists are an MSS option after two NOPs, after one NOP with padding behind it,
+first, after an end of list and cut by the data offset, then 400 random lists of 4 to 40 bytes
+with NOPs, MSS options, other kinds, ends of list and bad lengths, behind which some frames carry
+payload. It passes with 5,243 checks in the simulator and with assertions on in Verilator.
 ``make lint-oe`` covers the unit and its testbench, and the unit passes the elaboration check
 for latches, loops and undriven nets on its own. Synthesized alone at the slow corner with the
-project's constraints, it has 8,926 cells, 1,520 of them registers, and a worst setup slack of
-+780 ps against the 1,739 ps clock before layout. Its worst paths are the 32-bit subtractions of
-beat 5 from the session's rcv_nxt. It has not been placed and routed.
+project's constraints, it has 9,806 cells, 1,548 of them registers, and a worst setup slack of
++792 ps against the 1,739 ps clock before layout. Its worst paths are the 32-bit subtractions of
+beat 5 from the session's rcv_nxt, and the option walk has +938 ps. It has not been placed and
+routed.
 
 Order-entry orders unit
 ~~~~~~~~~~~~~~~~~~~~~~~

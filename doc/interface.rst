@@ -4242,8 +4242,13 @@ in this order of the drop reason that is counted for the first that fails.
      - The error flag is set on the last beat
 
 A frame that fails more than one check is counted once, for the first reason in the table's
-order. TCP options other than MSS are skipped by the data offset. During reset and its sweep
-every frame is dropped without being counted.
+order. During reset and its sweep every frame is dropped without being counted.
+
+The TCP options are read by their kinds and lengths up to the data offset. An end of list (kind
+0) ends them, a NOP (kind 1) takes one byte, and every other option takes as many bytes as its
+length byte gives. A length below 2, or an option that runs past the data offset, ends the list.
+An MSS option (kind 2, length 4) is taken wherever it stands in the list, and of several the last
+one is taken. Every other option is skipped.
 
 A kept segment's payload bytes are written into the session's receive ring at their stream
 offset, and the session's rcv_nxt advances only at the end of a frame that passed every check. A

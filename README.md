@@ -381,6 +381,5 @@ and each names the make target that measured it.
 | A CANCEL that follows a rejected CANCEL of the same side is rejected IN_FLIGHT until the first one's removal has passed the order table, and so is any request of a side while eight such removals are outstanding. | Both cancels name the same live order, so the first removal would otherwise clear the second cancel's flight. The interface specification states the exception. |
 | The order-entry messages model is cut down to finish within five minutes: no timeouts while segments are in flight, one loss a run, no duplication by the network, no ABORT or exchange RST at any time, segments of one word, no orders after the connection opens, no reconnection, and no liveness check. A liveness violation that a smaller variant reported after a FIN lost in FIN_WAIT_1 was not analysed. | The full model passed 28 million states at five minutes without finishing. The transmit model does check liveness. |
 | A session in SYN_SENT accepts a SYN-ACK that arrives before its SYN has gone out. | Only a duplicate SYN-ACK of an earlier connection with the same ports can do this. The session proof rules it out by an assumption. |
-| The order-entry receive unit counts RX_FRAMES and RX_BYTES when a frame passes its checks, so a segment that the session then drops (an ACK beyond snd_max) is still counted. It reads the MSS option only as the first option of a SYN-ACK. | The interface specification counts committed bytes in RX_BYTES. Peers put the MSS option first in practice. |
 | The decoder's record of an inbound protocol error (type and length) is not readable by software. | Software sees the error as the session's last error and in the PROTOCOL_ERRORS counter. |
 | The checker that states the order-entry proofs' properties as concurrent assertions (`dv/oe/tb/tmq_oe_formal_props.sv`) is bound only in the simulator's top-level runs, not in the coverage build. | In the coverage build its snd_max check failed early in most tests, which was not analysed. |
