@@ -60,6 +60,13 @@ package tmq_oe_exchange_pkg;
     RST_AT_SND_NXT
   } rst_kind_e;
 
+  // Persist probe of the exchange while the block's window is closed
+  typedef enum int {
+    PROBE_BYTE,
+    PROBE_BELOW,
+    PROBE_OFF
+  } probe_kind_e;
+
   // One frame, every field as found
   typedef struct {
     bit          complete;
@@ -1316,6 +1323,11 @@ package tmq_oe_exchange_pkg;
     bit          overlap_next[MAX_SESSIONS];
     bit          out_of_order_next[MAX_SESSIONS];
 
+    // Persist probe: one byte at snd_nxt, no payload at snd_una - 1 (below the block's rcv_nxt),
+    // or none; and the cycles in which probes were sent
+    probe_kind_e persist_probe[MAX_SESSIONS];
+    longint      probe_log[MAX_SESSIONS][$];
+
     // Option list of the SYN-ACK in place of the lone MSS option, a window cap (-1 for none),
     // and a pure ACK repeated every so many cycles (0 for none)
     byte_q       syn_options[MAX_SESSIONS];
@@ -1405,6 +1417,7 @@ package tmq_oe_exchange_pkg;
         refuse_syn[s] = 1'b0;
         state[s] = PEER_LISTEN;
         rst_now[s] = RST_NONE;
+        persist_probe[s] = PROBE_BYTE;
         window_limit[s] = -1;
         ack_interval[s] = 0;
         repeat_ack_due[s] = 0;
@@ -1999,14 +2012,20 @@ package tmq_oe_exchange_pkg;
         return;
       end
 
-      // Window probe of one byte while the block's window is closed
-      if (available != 0 && snd_wnd[s] == 0) begin
+      // Window probe while the block's window is closed
+      if (available != 0 && snd_wnd[s] == 0 && persist_probe[s] != PROBE_OFF) begin
         if (persist_due[s] == 0) begin
           persist_due[s] = now + longint'(persist_cycles);
         end else if (now >= persist_due[s]) begin
           probes_out[s]++;
-          send_segment(s, snd_nxt[s], rcv_nxt[s], FLAG_ACK, stream_bytes(s, snd_nxt[s], 1));
-          snd_max[s] = seq_max(snd_max[s], snd_nxt[s] + 1);
+          probe_log[s].push_back(now);
+          if (probe_log[s].size() > log_limit) void'(probe_log[s].pop_front());
+          if (persist_probe[s] == PROBE_BELOW) begin
+            send_segment(s, snd_una[s] - 32'd1, rcv_nxt[s], FLAG_ACK, none);
+          end else begin
+            send_segment(s, snd_nxt[s], rcv_nxt[s], FLAG_ACK, stream_bytes(s, snd_nxt[s], 1));
+            snd_max[s] = seq_max(snd_max[s], snd_nxt[s] + 1);
+          end
           persist_due[s] = now + longint'(persist_cycles);
         end
       end
