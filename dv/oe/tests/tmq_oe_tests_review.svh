@@ -87,7 +87,8 @@
   endtask
   `OE_TEST("oe_review_o4", test_review_o4)
 
-  // O5: acks and fills held off until the receive window closes, then everything flows again
+  // O5: acks and fills held off under random traffic, then until the receive window closes, and
+  // everything flows again
   task automatic test_review_o5();
     bring_up(1, 64);
     exchange.execute_percent = 100;
@@ -107,8 +108,247 @@
     u_fill_sink.set_ready();
     wait fork;
     exchange.execute_percent = 0;
+    settle();
+    review_o5_closed_window();
   endtask
   `OE_TEST("oe_review_o5", test_review_o5)
+
+  // Count the segments of session 0 that the block sent in the exchange's cycles (after, up_to]
+  function automatic int unsigned review_o5_segments(longint after, longint up_to,
+                                                     output tmq_oe_exchange_pkg::segment_t first);
+    int unsigned count = 0;
+    first = '{default: 0};
+    for (int k = 0; k < exchange.sent_log[0].size(); k++) begin
+      if (exchange.sent_log[0][k].cycle > after && exchange.sent_log[0][k].cycle <= up_to) begin
+        if (count == 0) first = exchange.sent_log[0][k];
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic bit review_o5_pure_ack(tmq_oe_exchange_pkg::segment_t segment);
+    return segment.flags == tmq_oe_exchange_pkg::FLAG_ACK && segment.length == 0;
+  endfunction
+
+  function automatic string review_o5_describe(tmq_oe_exchange_pkg::segment_t segment);
+    return $sformatf("%s seq %08h ack %08h window %0d with %0d payload bytes",
+                     tmq_oe_exchange_pkg::describe_flags(segment.flags), segment.seq, segment.ack,
+                     segment.window, segment.length);
+  endfunction
+
+  // With the ports held, executions fill the report FIFO and then the receive ring, and the
+  // exchange probes the closed window below rcv_nxt. The session has nothing to send, so only its
+  // answers to the probes and its window update can get the exchange going again.
+  task automatic review_o5_closed_window();
+    localparam int unsigned TICK_CYCLES = 64;
+    localparam int unsigned HEARTBEAT_TICKS = 65535;
+    localparam int unsigned RING_BYTES = 4096;
+    // Session MSS, 1460 on both ends rounded down to a word, which is below the ring
+    localparam int unsigned UPDATE_WINDOW = 1456;
+    localparam int unsigned UPDATE_CYCLES = 32;
+    localparam int unsigned MESSAGE_BYTES = 24;
+    localparam int unsigned ROUNDS = 10;
+    localparam int unsigned REPLACES = 4;
+    localparam int unsigned PROBES = 3;
+    localparam int unsigned PROBE_CYCLES = 1000;
+    localparam int unsigned ANSWER_CYCLES = 100;
+    localparam int unsigned UPDATE_LIMIT = 4000;
+    localparam int unsigned DRAIN_LIMIT = 40000;
+    tmq_oe_exchange_pkg::segment_t segment;
+    tmq_oe_exchange_pkg::segment_t answer;
+    bit [31:0]   tokens[$];
+    bit [31:0]   token;
+    longint      fills_before;
+    longint      acks_before;
+    longint      hold_cycle;
+    longint      open_cycle;
+    longint      probe_cycle;
+    longint      next_cycle;
+    longint      update_cycle = -1;
+    bit [31:0]   rcv_nxt;
+    longint      drained_cycle = -1;
+    int unsigned heartbeats_before;
+    int unsigned rst_before;
+    int unsigned resets_before;
+    int unsigned first_probe;
+    int unsigned executions;
+    int unsigned count;
+    int unsigned lowest = RING_BYTES;
+    int unsigned waited;
+    int          state;
+
+    // Tick the timers, with the heartbeat due only after the whole test
+    note("closed window: timers on, HEARTBEAT_IDLE 65535 ticks of 64 cycles");
+    write_ok(ADDR_TICK_DIVIDER, 32'(TICK_CYCLES));
+    write_ok(ADDR_RTO_INITIAL, 32'd100);
+    write_ok(ADDR_RTO_MAX, 32'd400);
+    write_ok(ADDR_RETRY_LIMIT, 32'd8);
+    write_ok(ADDR_PERSIST, 32'd100);
+    write_ok(ADDR_HEARTBEAT_IDLE, 32'(HEARTBEAT_TICKS));
+
+    // Place orders to execute on instruments 64 to 79, and four to replace on 80 and 81
+    set_instruments(64, 18);
+    for (int n = 64; n < 82; n++) begin
+      push_request(KIND_NEW, n, 0, 1000, 1000);
+      push_request(KIND_NEW, n, 1, 1000, 1000);
+    end
+    settle();
+    if (exchange.orders[0].first(token) != 0) begin
+      do begin
+        if (token[31:21] >= 11'd128 && token[31:21] < 11'd160) tokens.push_back(token);
+      end while (exchange.orders[0].next(token) != 0);
+    end
+    if (tokens.size() != 32) begin
+      fail($sformatf("closed window: the exchange holds %0d open orders on instruments 64 to 79, expected 32",
+                     tokens.size()));
+    end
+
+    // Hold the ports, queue the executions, then replaces whose answers follow them
+    fills_before = fills;
+    acks_before = acks;
+    heartbeats_before = exchange.heartbeats_in[0];
+    rst_before = exchange.tx_rst[0];
+    resets_before = exchange.resets_in[0];
+    exchange.persist_probe[0] = tmq_oe_exchange_pkg::PROBE_BELOW;
+    exchange.persist_cycles = PROBE_CYCLES;
+    u_ack_sink.hold();
+    u_fill_sink.hold();
+    hold_cycle = exchange.now;
+    executions = 0;
+    repeat (ROUNDS) begin
+      foreach (tokens[k]) if (exchange.execute_order(0, tokens[k], 1)) executions++;
+    end
+    push_request(KIND_REPLACE, 80, 0, 1100, 1000);
+    push_request(KIND_REPLACE, 80, 1, 1100, 1000);
+    push_request(KIND_REPLACE, 81, 0, 1100, 1000);
+    push_request(KIND_REPLACE, 81, 1, 1100, 1000);
+    note($sformatf("closed window: ports held, %0d executions and %0d replaces of %0d bytes queued",
+                   executions, REPLACES, 24 * (executions + REPLACES)));
+
+    // Wait for the block's segments to advertise less than one MSS, then 0
+    waited = 0;
+    while (exchange.snd_wnd[0] != 0 && waited < 40000) begin
+      step(10);
+      waited += 10;
+    end
+    for (int k = 0; k < exchange.sent_log[0].size(); k++) begin
+      segment = exchange.sent_log[0][k];
+      if (segment.cycle > hold_cycle && 32'(segment.window) < lowest) lowest = 32'(segment.window);
+    end
+    if (exchange.snd_wnd[0] != 0) begin
+      fail($sformatf("closed window: %0d cycles after the ports were held the block still advertises %0d bytes (lowest %0d)",
+                     waited, exchange.snd_wnd[0], lowest));
+    end else begin
+      note($sformatf("closed window: the block advertised window 0 %0d cycles after the ports were held",
+                     waited));
+    end
+    if (lowest >= UPDATE_WINDOW) begin
+      fail($sformatf("closed window: the lowest window that the block advertised is %0d, not below the MSS %0d",
+                     lowest, UPDATE_WINDOW));
+    end
+    for (int k = exchange.answered[0].size() - int'(REPLACES); k < exchange.answered[0].size(); k++) begin
+      if (k < 0 || tmq_oe_exchange_pkg::message_type(exchange.answered[0][k]) != tmq_oe_exchange_pkg::TYPE_REPLACED) begin
+        fail("closed window: the answers to the replaces do not follow the executions in the exchange's stream");
+        break;
+      end
+    end
+    if (u_source.pending() != 0 || model.messages_due(0) != 0) begin
+      fail($sformatf("closed window: %0d requests and %0d messages still to send, the session should have none",
+                     u_source.pending(), model.messages_due(0)));
+    end
+
+    // Check that every probe below rcv_nxt draws one pure ACK at once, with the window still closed
+    first_probe = exchange.probe_log[0].size();
+    waited = 0;
+    while (exchange.probe_log[0].size() < first_probe + PROBES && waited < 4 * PROBES * PROBE_CYCLES) begin
+      step(10);
+      waited += 10;
+    end
+    step(ANSWER_CYCLES);
+    if (exchange.probe_log[0].size() < first_probe + PROBES) begin
+      fail($sformatf("closed window: the exchange sent %0d probes in %0d cycles, expected %0d",
+                     exchange.probe_log[0].size() - first_probe, waited, PROBES));
+    end
+    for (int p = first_probe; p < exchange.probe_log[0].size(); p++) begin
+      probe_cycle = exchange.probe_log[0][p];
+      next_cycle = p + 1 < exchange.probe_log[0].size() ? exchange.probe_log[0][p+1] : exchange.now;
+      count = review_o5_segments(probe_cycle, next_cycle, answer);
+      if (count == 0) begin
+        fail($sformatf("closed window: probe at seq %08h below rcv_nxt %08h, sent in cycle %0d, drew no segment in %0d cycles; expected a pure ACK at once",
+                       exchange.snd_una[0] - 32'd1, exchange.snd_nxt[0], probe_cycle,
+                       next_cycle - probe_cycle));
+      end else if (count != 1 || !review_o5_pure_ack(answer) || answer.ack != exchange.snd_nxt[0] ||
+                   answer.cycle - probe_cycle > longint'(ANSWER_CYCLES) || 32'(answer.window) >= UPDATE_WINDOW) begin
+        fail($sformatf("closed window: probe sent in cycle %0d drew %0d segments, the first %s after %0d cycles; expected one pure ACK of %08h within %0d cycles with a window below %0d",
+                       probe_cycle, count, review_o5_describe(answer), answer.cycle - probe_cycle,
+                       exchange.snd_nxt[0], ANSWER_CYCLES, UPDATE_WINDOW));
+      end else begin
+        note($sformatf("closed window: probe of cycle %0d answered after %0d cycles by %s", probe_cycle,
+                       answer.cycle - probe_cycle, review_o5_describe(answer)));
+      end
+    end
+
+    // Open the ports with the exchange's probes off, so that only the block can reopen the flow
+    if (u_source.pending() != 0 || model.messages_due(0) != 0) begin
+      fail($sformatf("closed window: %0d requests and %0d messages still to send when the ports open",
+                     u_source.pending(), model.messages_due(0)));
+    end
+    exchange.persist_probe[0] = tmq_oe_exchange_pkg::PROBE_OFF;
+    note("closed window: report ports open again, the exchange probes no more");
+    open_cycle = exchange.now;
+    rcv_nxt = exchange.snd_nxt[0];
+    u_ack_sink.set_ready();
+    u_fill_sink.set_ready();
+
+    // Wait for the pure ACK that announces the window past one MSS, before anything else leaves.
+    // Reports leave one a cycle and each frees one execution of the ring, so a window beyond the
+    // bound below means that the update waited UPDATE_CYCLES cycles or more.
+    waited = 0;
+    while (review_o5_segments(open_cycle, exchange.now, segment) == 0 && waited < UPDATE_LIMIT) begin
+      step();
+      waited++;
+    end
+    if (review_o5_segments(open_cycle, exchange.now, segment) == 0) begin
+      fail($sformatf("closed window: no segment from the block in %0d cycles after the ports opened, %0d of %0d fills taken; expected a window update at %0d bytes",
+                     UPDATE_LIMIT, fills - fills_before, executions, UPDATE_WINDOW));
+    end else if (!review_o5_pure_ack(segment) || segment.ack != rcv_nxt || 32'(segment.window) < UPDATE_WINDOW ||
+                 32'(segment.window) >= UPDATE_WINDOW + UPDATE_CYCLES * MESSAGE_BYTES) begin
+      fail($sformatf("closed window: the first segment after the ports opened, %0d cycles later, is %s; expected a pure ACK of %08h with a window from %0d to below %0d",
+                     segment.cycle - open_cycle, review_o5_describe(segment), rcv_nxt, UPDATE_WINDOW,
+                     UPDATE_WINDOW + UPDATE_CYCLES * MESSAGE_BYTES));
+    end else begin
+      update_cycle = segment.cycle;
+      note($sformatf("closed window: window update %0d cycles after the ports opened: %s",
+                     update_cycle - open_cycle, review_o5_describe(segment)));
+    end
+    exchange.persist_probe[0] = tmq_oe_exchange_pkg::PROBE_BYTE;
+
+    // Wait for every held fill and ack, long before a heartbeat could fall due
+    waited = 0;
+    while ((fills - fills_before < longint'(executions) || acks - acks_before < longint'(REPLACES)) && waited < DRAIN_LIMIT) begin
+      step(10);
+      waited += 10;
+    end
+    drained_cycle = exchange.now;
+    if (fills - fills_before < longint'(executions) || acks - acks_before < longint'(REPLACES)) begin
+      fail($sformatf("closed window: %0d cycles after the ports opened %0d of %0d fills and %0d of %0d acks have left",
+                     drained_cycle - open_cycle, fills - fills_before, executions, acks - acks_before,
+                     REPLACES));
+    end else begin
+      note($sformatf("closed window: all %0d fills and %0d acks left within %0d cycles of the ports opening",
+                     executions, REPLACES, drained_cycle - open_cycle));
+    end
+    if (exchange.heartbeats_in[0] != heartbeats_before) begin
+      fail($sformatf("closed window: the block sent %0d heartbeats, expected none",
+                     exchange.heartbeats_in[0] - heartbeats_before));
+    end
+    if (exchange.tx_rst[0] != rst_before || exchange.resets_in[0] != resets_before) begin
+      fail($sformatf("closed window: the block sent %0d RSTs, expected none", exchange.tx_rst[0] - rst_before));
+    end
+    session_state(0, state);
+    if (state != TCP_ESTABLISHED) fail($sformatf("closed window: session 0 in state %0d, expected ESTABLISHED", state));
+  endtask
 
   // O6: with the verdict port on, requests are still taken one a cycle
   task automatic test_review_o6();
