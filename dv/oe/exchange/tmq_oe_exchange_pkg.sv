@@ -300,6 +300,9 @@ package tmq_oe_exchange_pkg;
     byte_q result;
     int unsigned ip_length = get_be(frame, 16, 2);
     int unsigned tcp_header = TCP_BYTES + options.size();
+    if (options.size() % 4 != 0) begin
+      $fatal(1, "exchange: an option list of %0d bytes is no whole number of words", options.size());
+    end
     for (int unsigned i = 0; i < HEADER_BYTES; i++) result.push_back(frame[i]);
     foreach (options[i]) result.push_back(options[i]);
     for (int unsigned i = HEADER_BYTES; i < ETH_BYTES + ip_length; i++) result.push_back(frame[i]);

@@ -324,7 +324,8 @@
   endtask
 
   task automatic test_mss_option_after_nops();
-    stream_mss_options('{8'd1, 8'd1, 8'd2, 8'd4, 8'd0, 8'd200}, "after NOP NOP");
+    stream_mss_options('{8'd1, 8'd1, 8'd2, 8'd4, 8'd0, 8'd200, 8'd0, 8'd0},
+                       "after NOP NOP, padded with end of list");
   endtask
   `OE_TEST("oe_mss_option_after_nops", test_mss_option_after_nops)
 
