@@ -3048,11 +3048,13 @@ The messages model (``tmq_oe_messages.m``) holds the block's TCP client and the 
 as two end points over a network bag, with one session. The client connects, retries its SYN,
 sends speculative and firm new data, commits or aborts at the last beat, resends go-back-N from
 snd_una, sends zero-length persist probes at snd_una - 1, owes window updates, closes with a FIN
-from either side, and ends with an RST at its retry limit or its FIN_WAIT_2 timer. The exchange
-is a standard TCP server with go-back-N, a one-word window that its application closes and
-reopens, and standard one-word probes. Every segment that a state does not expect is either
-given the block's standard handling (an ACK for an unacceptable segment, a SYN on a
-synchronized session or an ACK beyond snd_max, an RST from CLOSED) or is an explicit error rule.
+from either side, and ends with an RST at its retry limit or its FIN_WAIT_2 timer. A timeout of
+the client with its window closed and an answer of the exchange since the previous timeout is
+not a retry. The exchange is a standard TCP server with go-back-N, a one-word window that its
+application closes and reopens, and standard one-word probes. Every segment that a state does
+not expect is either given the block's standard handling (an ACK for an unacceptable segment, a
+SYN on a synchronized session or an ACK beyond snd_max, an RST from CLOSED) or is an explicit
+error rule.
 
 .. list-table:: Model sizes
    :header-rows: 1
@@ -3097,9 +3099,10 @@ The transmit model (``tmq_oe_transmit.m``) runs one rule per clock cycle. Its in
 MAC's ready and at most one of a verdict, a request, ORDERS_OFF, a retransmission timeout, a
 persist expiry or an ACK with any number from snd_una up and any window. At each frame boundary
 it applies a pending move back of snd_nxt and picks the segment in the order pure ACK,
-retransmission, new data, probe. A frame then goes out beat by beat, two header beats and one
-beat per word. A retransmission first reads its words from the ring into the staging buffer, one
-a cycle. New-data words are written into the ring as their beats leave. The abort flag is fixed
+retransmission, new data, probe. A probe is owed by a persist expiry or a timeout while the
+peer's window holds less than a word, and a window of a word or more clears it. A frame then
+goes out beat by beat, two header beats and one beat per word. A retransmission first reads its
+words from the ring into the staging buffer, one a cycle. New-data words are written into the ring as their beats leave. The abort flag is fixed
 when the last beat is first offered, and the commit or abort happens when that beat is taken.
 The model checks that every retransmitted word equals the committed stream at its sequence
 number, and that no unacknowledged ring word is overwritten. It also checks that
@@ -3539,7 +3542,7 @@ cycle T shows in the wants from T + 1.
      - ESTABLISHED or CLOSE_WAIT, no FIN sent, snd_nxt = snd_max, no move back pending and
        ``new_limit`` of at least 8
    * - ``probe``
-     - A persist expiry with the peer's window still 0
+     - A persist expiry, or a retransmission expiry, with the peer's window still below 8 bytes
 
 ``new_limit`` is the smaller of the peer's window and ``tx_ring_bytes``, less the bytes from
 snd_una to the end of data. While a new-data segment is open, its length counts as sent, so the
@@ -3569,14 +3572,20 @@ N ticks, and a load of 0 expires at the first tick. Each session has four timers
      - Loaded by kept payload if not running, stopped by the start of any segment that carries
        an ACK
    * - Persist
-     - Runs while the session may send, the peer's window is 0 and data waits, and reloads
-       after each expiry
+     - Runs while the session may send, the peer's window is below 8 bytes and data waits, and
+       reloads after each expiry
    * - Heartbeat
      - Runs in ESTABLISHED before CLOSE with HEARTBEAT_IDLE above 0, and reloads at the
        commit of every segment with payload and after each expiry
 
 HEARTBEAT_IDLE 0 turns heartbeats off. An expiry of the retransmission timer in the cycle of an
 advancing ACK still moves snd_nxt back, which only resends bytes once more.
+
+A flag of each session (``answered_q``) is set by every segment whose window the session takes
+or whose ACK advances snd_una, and cleared by every expiry of the retransmission timer. An
+expiry that finds the peer's window below 8 bytes also owes a probe, and when it also finds the
+flag set it clears the retry count and skips the retry limit. While the window stays closed,
+the count therefore grows only over expiries with no answer between them.
 
 Session end
 ^^^^^^^^^^^

@@ -4005,7 +4005,9 @@ when the decision is made still commits and advances snd_max by its length, but 
 advance snd_nxt. A commit otherwise sets snd_nxt to the larger of snd_nxt and the segment's end.
 An ACK that takes snd_una past snd_nxt pulls snd_nxt up to snd_una rounded down to its word, so
 snd_una rounded down to its word, snd_nxt and snd_max never fall out of that order. A FIN that
-must be sent again goes on the last resent data segment when it fits in it.
+must be sent again goes on the last resent data segment when it fits in it. A window that holds
+no whole word is probed like a window of 0, and while the peer answers the probes the session
+stays open however long the window stays closed (`Timers`_).
 
 Order-entry sessions
 ~~~~~~~~~~~~~~~~~~~~
@@ -4161,7 +4163,12 @@ that advances snd_una, and RTO_MAX at each doubling.
      - Runs while snd_una is below snd_max (a FIN counted). Starts at RTO_INITIAL, doubles at
        every expiry up to RTO_MAX, and is reset to RTO_INITIAL when an ACK advances snd_una. At
        an expiry snd_nxt moves back (`Retransmission`_). The expiry after RETRY_LIMIT expiries
-       in a row aborts the session with an RST and loses it (last error RETRIES).
+       in a row aborts the session with an RST and loses it (last error RETRIES). While the
+       peer's window holds no whole word (less than 8 bytes), the timer runs and doubles in the
+       same way and every expiry also owes a probe. An expiry in that state that follows an
+       answer of the peer since the previous expiry (a segment whose window the session took,
+       or whose ACK advanced snd_una) sets the retry count to 0 instead of counting, and never
+       aborts the session.
    * - SYN retry
      - In SYN_SENT, the same rules, resending the SYN. Past the retry limit the session is
        closed and lost (last error SYN_RETRIES).
@@ -4169,9 +4176,10 @@ that advances snd_una, and RTO_MAX at each doubling.
      - Started by kept payload. At expiry a pure ACK is owed unless a segment has carried the
        acknowledgment already. With DELAYED_ACK 0 the ACK is owed at once.
    * - Persist
-     - Runs while the peer's window is 0 and data waits (a queued message, or snd_nxt below
-       snd_max). Every PERSIST ticks a probe is sent: a segment with no payload and sequence
-       number snd_una - 1, which the peer answers with an ACK of its window.
+     - Runs while the peer's window holds no whole word (less than 8 bytes) and data waits (a
+       queued message, or snd_nxt below the end of the data). Every PERSIST ticks a probe is
+       sent: a segment with no payload and sequence number snd_una - 1, which the peer answers
+       with an ACK of its window. A window of 8 bytes or more stops it.
    * - Heartbeat
      - In ESTABLISHED, restarted by every segment that carries data. At expiry a HEARTBEAT
        message is queued as a firm message (HEARTBEATS_OUT).

@@ -50,6 +50,7 @@ type
     duplicates: 0..3;
     rewind: boolean;
     retries: 0..RETRY_MAX;
+    answered: boolean;
     rcv_nxt: Seq;
     held: Window;
     ack_owed: boolean;
@@ -200,6 +201,7 @@ begin
   undefine end_point[side].duplicates;
   undefine end_point[side].rewind;
   undefine end_point[side].retries;
+  end_point[side].answered := false;
   undefine end_point[side].rcv_nxt;
   undefine end_point[side].held;
   end_point[side].closing := false;
@@ -286,6 +288,9 @@ begin
   -- reordered segment can set a stale window here, which only adds behaviours.
   if segment.ack_number >= ep.snd_una then
     ep.peer_window := segment.window;
+
+    -- Note an answer that leaves the client's window closed, the only one that clears a retry
+    if side = CLIENT then ep.answered := segment.window = 0; endif;
   endif;
 
   -- Move on when our FIN is acknowledged
@@ -434,6 +439,7 @@ begin
     end_point[side].closing := false;
     end_point[side].rewind := false;
     end_point[side].retries := 0;
+    end_point[side].answered := false;
     end_point[side].held := 0;
     end_point[side].ack_owed := false;
   endfor;
@@ -724,12 +730,20 @@ ruleset side: Side do
     & ((synchronized(end_point[side].state) & end_point[side].snd_una < end_point[side].snd_max)
        | end_point[side].state = SYN_SENT | end_point[side].state = SYN_RCVD)
   ==>
+  var answered: boolean;
   begin
-    if end_point[side].retries = RETRY_MAX then
+    -- The client's expiry after an answer to its closed window is not a retry
+    answered := side = CLIENT & synchronized(end_point[side].state)
+                & end_point[side].peer_window = 0 & end_point[side].answered;
+    end_point[side].answered := false;
+    if answered then
+      end_point[side].retries := 0;
+    elsif end_point[side].retries = RETRY_MAX then
       reset_endpoint(side);
       return;
+    else
+      end_point[side].retries := end_point[side].retries + 1;
     endif;
-    end_point[side].retries := end_point[side].retries + 1;
     if end_point[side].state = SYN_SENT then
       send(side, true, false, false, 0, 0);
     elsif end_point[side].state = SYN_RCVD then

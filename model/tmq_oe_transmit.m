@@ -178,8 +178,8 @@ begin
     speculative := false;
   endif;
 
-  -- Zero-length probe one below snd_una while the window is shut
-  if probe_owed & peer_window = 0 then
+  -- Zero-length probe one below snd_una while the window holds no whole word
+  if probe_owed & peer_window < WORD then
     probe_owed := false;
     -- The probe carries snd_una - 1 and no data, so it needs no frame sequence here
     kind := PROBE;
@@ -333,6 +333,7 @@ var
       case TIMEOUT:
         rewind := true;
         duplicates := 0;
+        if peer_window < WORD then probe_owed := true; endif;
       case PERSIST:
         probe_owed := true;
     endswitch;
@@ -355,7 +356,7 @@ var
           endif;
         endif;
         peer_window := window;
-        if window > 0 then probe_owed := false; endif;
+        if window >= WORD then probe_owed := false; endif;
       endif;
     endif;
 
@@ -396,7 +397,7 @@ ruleset ready: boolean; event: Event do
     & (event != TIMEOUT | snd_una < snd_max)
     & (event != REQUEST | (orders_on & arrived < NUM_MSGS))
     & (event != ORDERS_OFF | orders_on)
-    & (event != PERSIST | (peer_window = 0 & !probe_owed))
+    & (event != PERSIST | (peer_window < WORD & !probe_owed))
   ==>
   begin
     clock(ready, NO_VERDICT, event, NO_ACK, 0);

@@ -63,6 +63,7 @@ module tmq_oe_session_tcp
   localparam int unsigned MSS_MIN = 64;
   localparam int unsigned SETTLE = 5;
   localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
+  localparam int unsigned WORD_BYTES = 8;
 
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [FREE_W-1:0] free_t;
@@ -155,6 +156,8 @@ module tmq_oe_session_tcp
   logic           [          7:0] retries_d;
   logic           [   TICK_W-1:0] rto_q;
   logic           [   TICK_W-1:0] rto_d;
+  logic                           answered_q;
+  logic                           answered_d;
 
   // Receive sequence and ring
   seq_t                           rcv_nxt_q;
@@ -268,6 +271,8 @@ module tmq_oe_session_tcp
   logic                           delayed_stop;
   logic                           delayed_running;
   logic                           delayed_expire;
+  logic                           peer_closed;
+  logic                           probe_answered;
   logic                           persist_enable;
   logic                           persist_running;
   logic                           persist_expire;
@@ -286,6 +291,8 @@ module tmq_oe_session_tcp
   logic                           open_kind_sequenced;
 
   assign nxt_at_end = snd_nxt_q == data_end_q;
+  assign peer_closed = peer_window_q < WINDOW_W'(WORD_BYTES);
+  assign probe_answered = sending(state_q) && peer_closed && answered_q;
   assign segment_kind_data = start_i.kind == SEGMENT_DATA || start_i.kind == SEGMENT_HEARTBEAT;
   assign open_kind_data = open_kind_q == SEGMENT_DATA || open_kind_q == SEGMENT_HEARTBEAT;
   assign open_kind_sequenced = open_kind_data || open_kind_q == SEGMENT_RETRANSMIT ||
@@ -369,6 +376,7 @@ module tmq_oe_session_tcp
     rewind_d          = rewind_q;
     retries_d         = retries_q;
     rto_d             = rto_q;
+    answered_d        = answered_q;
     rcv_nxt_d         = rcv_nxt_q;
     committed_d       = committed_q;
     free_base_d       = free_base_q;
@@ -400,14 +408,17 @@ module tmq_oe_session_tcp
     delayed_stop      = 1'b0;
     heartbeat_restart = 1'b0;
 
-    // Timer expiries
+    // Timer expiries. While the peer's window holds no whole word, an expiry also owes a probe,
+    // and an expiry after an answer from the peer is not a retry, so a peer that keeps
+    // answering the probes keeps the session open.
     if (resend_expire) begin
+      answered_d = 1'b0;
       if (state_q == TCP_TIME_WAIT) begin
         close_now = 1'b1;
       end else if (state_q == TCP_FIN_WAIT_2) begin
         abort_now   = 1'b1;
         close_error = ERROR_FIN_TIMEOUT;
-      end else if (retries_q >= global_cfg_i.retry_limit) begin
+      end else if (retries_q >= global_cfg_i.retry_limit && !probe_answered) begin
         if (state_q == TCP_SYN_SENT) begin
           close_now   = 1'b1;
           close_error = ERROR_SYN_RETRIES;
@@ -416,7 +427,7 @@ module tmq_oe_session_tcp
           close_error = ERROR_RETRIES;
         end
       end else begin
-        retries_d = retries_q + 8'd1;
+        retries_d = probe_answered ? 8'd0 : retries_q + 8'd1;
         rto_d     = doubled(rto_q, global_cfg_i.rto_max);
         if (state_q == TCP_SYN_SENT) begin
           syn_owed_d = 1'b1;
@@ -425,6 +436,9 @@ module tmq_oe_session_tcp
           duplicates_d = '0;
           resend_load  = 1'b1;
           resend_value = doubled(rto_q, global_cfg_i.rto_max);
+          if (peer_closed) begin
+            probe_owed_d = 1'b1;
+          end
         end
       end
     end
@@ -555,14 +569,17 @@ module tmq_oe_session_tcp
       end
     end
 
-    // Peer window
+    // Peer window, and any ACK as an answer of the peer
     if (rx_window_take) begin
       peer_window_d = rx_window;
       wl1_d         = rx_seq;
       wl2_d         = rx_ack;
-      if (rx_window != '0) begin
+      if (rx_window >= WINDOW_W'(WORD_BYTES)) begin
         probe_owed_d = 1'b0;
       end
+    end
+    if (rx_window_take || rx_advance) begin
+      answered_d = 1'b1;
     end
 
     // Payload, FIN and the states they lead to
@@ -681,6 +698,7 @@ module tmq_oe_session_tcp
       rewind_d          = 1'b0;
       retries_d         = '0;
       rto_d             = global_cfg_i.rto_initial;
+      answered_d        = 1'b0;
       rcv_nxt_d         = '0;
       committed_d       = '0;
       free_base_d       = free_t'(RX_RING);
@@ -699,7 +717,7 @@ module tmq_oe_session_tcp
 
   // Timers: the retransmission timer also times TIME_WAIT and FIN_WAIT_2, when nothing is
   // outstanding
-  assign persist_enable = sending(state_d) && peer_window_q == '0 && data_waits_q;
+  assign persist_enable = sending(state_d) && peer_closed && data_waits_q;
   assign heartbeat_enable = state_d == TCP_ESTABLISHED && global_cfg_i.heartbeat_idle != '0 &&
       !close_d;
 
@@ -787,6 +805,7 @@ module tmq_oe_session_tcp
       rewind_q          <= 1'b0;
       retries_q         <= '0;
       rto_q             <= '0;
+      answered_q        <= 1'b0;
       rcv_nxt_q         <= '0;
       committed_q       <= '0;
       free_base_q       <= free_t'(RX_RING);
@@ -842,6 +861,7 @@ module tmq_oe_session_tcp
       rewind_q <= rewind_d;
       retries_q <= retries_d;
       rto_q <= rto_d;
+      answered_q <= answered_d;
       rcv_nxt_q <= rcv_nxt_d;
       committed_q <= committed_d;
       free_base_q <= free_base_d;
@@ -922,7 +942,7 @@ module tmq_oe_session_tcp
          (!fin_sent_q && close_q && queue_empty_i && new_data_state(state_q) && nxt_at_end));
     want_o.data = new_data_state(state_q) && !fin_sent_q && !open_q && !rewind_q && nxt_at_end &&
         new_limit >= 16'd8;
-    want_o.probe = probe_owed_q && peer_window_q == '0 && sending(state_q) && !open_q;
+    want_o.probe = probe_owed_q && peer_closed && sending(state_q) && !open_q;
     want_o.snd_nxt = snd_nxt_q;
     want_o.snd_max = snd_max_q;
     want_o.snd_una = snd_una_q;

@@ -986,6 +986,91 @@ module tmq_oe_session_tb;
     end_case();
   endtask
 
+  // Serve probes and owed ACKs until the cycle count ends, the peer answering each probe with
+  // the given window when told to. The session must stay ESTABLISHED and resend nothing.
+  task automatic serve_probes(input int s, input logic [15:0] window, input int unsigned cycles,
+                              input bit answer, input string label, output int unsigned probes);
+    longint stop;
+    bit     resent;
+    probes = 0;
+    resent = 1'b0;
+    stop   = cycle + longint'(cycles);
+    while (cycle < stop && status[s].state == TCP_ESTABLISHED) begin
+      if (want[s].retransmit && !resent) begin
+        resent = 1'b1;
+        expect_that(1'b0, $sformatf("%s: resend into a window of %0d", label, window));
+      end
+      if (want[s].probe) begin
+        send_segment(s, SEGMENT_PROBE, want[s].snd_una - 1, 0, FLAG_ACK, 1'b1);
+        probes++;
+        if (answer) begin
+          peer_ack(s, status[s].snd_una, window);
+        end
+      end else if (want[s].ack) begin
+        send_segment(s, SEGMENT_ACK, want[s].snd_nxt, 0, FLAG_ACK, 1'b1);
+      end else begin
+        @(negedge clk);
+      end
+    end
+  endtask
+
+  task automatic case_probes_answered();
+    int unsigned probes;
+    seq_t        una;
+    begin_case("probes_answered");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+
+    // A closed window with data outstanding, every probe answered
+    send_data(0, 24);
+    una = ISS[0] + 9;
+    peer_ack(0, una, 16'd0);
+    serve_probes(0, 16'd0, ticks(8 * RTO_MAX), 1'b1, "window 0", probes);
+    expect_that(status[0].state == TCP_ESTABLISHED && !want[0].rst, $sformatf(
+                "window 0: open while the probes are answered, state %s", status[0].state.name()));
+    expect_that(probes >= 4 * RTO_MAX / PERSIST, $sformatf("window 0: %0d probes", probes));
+    expect_that(status[0].snd_nxt == una, "window 0: gone back to snd_una");
+    peer_ack(0, una, PEER_WINDOW);
+    expect_want_within(0, WANT_RETRANSMIT, 12, "window 0 opened");
+    expect_that(want[0].retransmit_limit == 16'd16, $sformatf(
+                "lost data resent, limit %0d", want[0].retransmit_limit));
+    resend(0, 16);
+    peer_ack(0, ISS[0] + 25, PEER_WINDOW);
+    expect_that(status[0].snd_una == status[0].snd_max, "all acknowledged");
+
+    // A window of 4 bytes holds no whole word and is probed like a window of 0
+    send_data(0, 16);
+    una = status[0].snd_una;
+    peer_ack(0, una, 16'd4);
+    serve_probes(0, 16'd4, ticks(8 * RTO_MAX), 1'b1, "window 4", probes);
+    expect_that(status[0].state == TCP_ESTABLISHED && !want[0].rst, $sformatf(
+                "window 4: open while the probes are answered, state %s", status[0].state.name()));
+    expect_that(probes >= 4 * RTO_MAX / PERSIST, $sformatf("window 4: %0d probes", probes));
+    peer_ack(0, una, PEER_WINDOW);
+    expect_want_within(0, WANT_RETRANSMIT, 12, "window 4 opened");
+    resend(0, 16);
+    peer_ack(0, una + 16, PEER_WINDOW);
+
+    // Probes no longer answered: the retry limit ends the session
+    send_data(0, 8);
+    una = status[0].snd_una;
+    peer_ack(0, una, 16'd0);
+    serve_probes(0, 16'd0, ticks(2 * RTO_INITIAL + (RETRY_LIMIT + 1) * RTO_MAX) + TIMER_SLACK,
+                 1'b0, "unanswered", probes);
+    expect_that(want[0].rst, "RST past the retry limit of unanswered probes");
+    expect_session_end(0, ERROR_RETRIES, "unanswered probes");
+
+    // RETRY_LIMIT 0 still keeps a session whose probes are answered
+    global_cfg.retry_limit = '0;
+    open_session(1, 16'd600, 1'b0, 16'd0);
+    send_data(1, 8);
+    peer_ack(1, status[1].snd_una, 16'd0);
+    serve_probes(1, 16'd0, ticks(4 * RTO_MAX), 1'b1, "retry limit 0", probes);
+    expect_that(status[1].state == TCP_ESTABLISHED && !want[1].rst, $sformatf(
+                "retry limit 0: open while the probes are answered, state %s",
+                status[1].state.name()));
+    end_case();
+  endtask
+
   task automatic case_syn_on_established();
     seq_t una;
     begin_case("syn_on_established");
@@ -1344,6 +1429,7 @@ module tmq_oe_session_tb;
     case_simultaneous_close();
     case_time_wait_fin_again();
     case_fin_resend();
+    case_probes_answered();
     case_syn_on_established();
     case_ack_beyond_snd_max();
     case_rx_bytes_committed();
