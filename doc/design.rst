@@ -3537,7 +3537,10 @@ cycle T shows in the wants from T + 1.
        the last change of the values it is computed from
    * - ``fin``
      - CLOSE was taken, the send queue is empty and snd_nxt = snd_max, or a FIN already sent
-       must go again (snd_nxt below snd_max), together with ``retransmit``
+       must go again and snd_nxt is either at its sequence number or below it with
+       ``retransmit`` raised. The transmit unit sends ``fin`` without ``retransmit`` as a FIN
+       alone, so a FIN to send again goes alone only from its own sequence number and otherwise
+       rides on the resent segment that ends at it.
    * - ``data``
      - ESTABLISHED or CLOSE_WAIT, no FIN sent, snd_nxt = snd_max, no move back pending and
        ``new_limit`` of at least 8

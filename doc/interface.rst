@@ -4005,9 +4005,10 @@ when the decision is made still commits and advances snd_max by its length, but 
 advance snd_nxt. A commit otherwise sets snd_nxt to the larger of snd_nxt and the segment's end.
 An ACK that takes snd_una past snd_nxt pulls snd_nxt up to snd_una rounded down to its word, so
 snd_una rounded down to its word, snd_nxt and snd_max never fall out of that order. A FIN that
-must be sent again goes on the last resent data segment when it fits in it. A window that holds
-no whole word is probed like a window of 0, and while the peer answers the probes the session
-stays open however long the window stays closed (`Timers`_).
+must be sent again goes on the last resent data segment when it fits in it, and it is sent alone
+only once snd_nxt has reached its sequence number, so it never goes ahead of data still to be
+resent. A window that holds no whole word is probed like a window of 0, and while the peer
+answers the probes the session stays open however long the window stays closed (`Timers`_).
 
 Order-entry sessions
 ~~~~~~~~~~~~~~~~~~~~

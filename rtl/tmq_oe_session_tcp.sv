@@ -935,10 +935,12 @@ module tmq_oe_session_tcp
     want_o.ack = ack_owed_q && synchronized(state_q) && !open_q;
     want_o.retransmit = sending(state_q) && !open_q && !rewind_q && settle_q == '0 &&
         retransmit_limit != '0;
-    // A FIN to send again is wanted through the whole resend, so that it can ride on the
-    // last resent segment
+    // A FIN to send again is wanted alone only once snd_nxt is at its sequence number, and
+    // below it only beside a wanted resend, so that it rides on the resent segment that ends at
+    // it. The transmit unit sends a FIN alone whenever no resend is wanted.
     want_o.fin = !open_q && !rewind_q &&
-        ((fin_sent_q && sending(state_q) && !new_data_state(state_q) && snd_nxt_q != snd_max_q) ||
+        ((fin_sent_q && sending(state_q) && !new_data_state(state_q) && snd_nxt_q != snd_max_q &&
+          (nxt_at_end || want_o.retransmit)) ||
          (!fin_sent_q && close_q && queue_empty_i && new_data_state(state_q) && nxt_at_end));
     want_o.data = new_data_state(state_q) && !fin_sent_q && !open_q && !rewind_q && nxt_at_end &&
         new_limit >= 16'd8;

@@ -986,6 +986,76 @@ module tmq_oe_session_tb;
     end_case();
   endtask
 
+  // Watch the wants for a FIN that the transmit unit would send alone (fin without
+  // retransmit) below the FIN's sequence number, until a resend is wanted or the cycles end
+  task automatic watch_fin_alone(input int s, input seq_t fin, input int unsigned cycles,
+                                 input bit until_resend, input string label);
+    for (int unsigned i = 0; i < cycles; i++) begin
+      if (until_resend && want[s].retransmit) begin
+        return;
+      end
+      if (want[s].fin && !want[s].retransmit && want[s].snd_nxt != fin) begin
+        expect_that(1'b0, $sformatf("%s: FIN alone wanted at %08h, below the FIN at %08h", label,
+                                    want[s].snd_nxt, fin));
+        return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic case_fin_go_back();
+    seq_t fin;
+    seq_t una;
+    begin_case("fin_go_back");
+
+    // A longer timeout, so that no second expiry falls into the resend
+    global_cfg.rto_initial = TICK_W'(2 * RTO_INITIAL);
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    send_data(0, 16);
+    send_data(0, 24);
+    issue(0, COMMAND_CLOSE);
+    expect_want_within(0, WANT_FIN, 4, "FIN after the data");
+    fin = want[0].snd_nxt;
+    expect_that(fin == ISS[0] + 41, "FIN after 40 bytes");
+    send_segment(0, SEGMENT_FIN, fin, 0, FLAG_FIN | FLAG_ACK, 1'b1);
+    expect_state_within(0, TCP_FIN_WAIT_1, 3, "FIN sent");
+
+    // The peer holds 16 bytes, the timeout goes back to them and the rest is resent
+    peer_ack(0, ISS[0] + 17, PEER_WINDOW);
+    watch_fin_alone(0, fin, ticks(2 * RTO_INITIAL) + TIMER_SLACK, 1'b1, "timeout");
+    expect_that(want[0].retransmit && want[0].snd_nxt == ISS[0] + 17,
+                "resend from the word at snd_una");
+    expect_that(want[0].retransmit_limit == 16'd24, $sformatf(
+                "retransmit limit %0d", want[0].retransmit_limit));
+    resend(0, 8);
+    expect_that(status[0].snd_nxt == ISS[0] + 25, "first resent word");
+    watch_fin_alone(0, fin, 12, 1'b1, "between resent segments");
+    expect_that(want[0].retransmit && want[0].fin && want[0].retransmit_limit == 16'd16,
+                "FIN wanted beside the last resend");
+    send_segment(0, SEGMENT_RETRANSMIT, ISS[0] + 25, 16, FLAG_FIN | FLAG_ACK, 1'b1);
+    idle(3);
+    expect_that(status[0].snd_nxt == fin + 1 && status[0].snd_max == fin + 1,
+                "last resend carries the FIN");
+    expect_that(!want[0].fin && !want[0].retransmit, "nothing left to send");
+
+    // A window of 0 after the go-back: no resend and no FIN until it opens
+    una = ISS[0] + 17;
+    peer_ack(0, una, 16'd0);
+    watch_fin_alone(0, fin, ticks(RTO_MAX + 2 * RTO_INITIAL) + TIMER_SLACK, 1'b0,
+                    "closed window");
+    expect_that(status[0].snd_nxt == una && !want[0].retransmit,
+                "gone back, nothing resent into a closed window");
+    peer_ack(0, una, PEER_WINDOW);
+    watch_fin_alone(0, fin, 12, 1'b1, "window opened");
+    expect_that(want[0].retransmit && want[0].fin && want[0].retransmit_limit == 16'd24,
+                "resend and FIN once the window opens");
+    send_segment(0, SEGMENT_RETRANSMIT, una, 24, FLAG_FIN | FLAG_ACK, 1'b1);
+    idle(3);
+    peer_ack(0, fin + 1, PEER_WINDOW);
+    expect_state_within(0, TCP_FIN_WAIT_2, 3, "FIN acknowledged after the resend");
+    end_case();
+  endtask
+
   // Serve probes and owed ACKs until the cycle count ends, the peer answering each probe with
   // the given window when told to. The session must stay ESTABLISHED and resend nothing.
   task automatic serve_probes(input int s, input logic [15:0] window, input int unsigned cycles,
@@ -1429,6 +1499,7 @@ module tmq_oe_session_tb;
     case_simultaneous_close();
     case_time_wait_fin_again();
     case_fin_resend();
+    case_fin_go_back();
     case_probes_answered();
     case_syn_on_established();
     case_ack_beyond_snd_max();

@@ -426,7 +426,9 @@ module tmq_oe_tx_tb;
       w.syn = want_syn[s];
       w.ack = want_ack[s];
       w.retransmit = seq_lt(snd_nxt[s], data_end(session_t'(s))) && room != 0;
-      w.fin = want_fin[s];
+      // A FIN to send again is wanted alone only at its sequence number, else beside a resend
+      w.fin = want_fin[s] && (!fin_sent[s] || !seq_lt(snd_nxt[s], data_end(session_t'(s))) ||
+                              w.retransmit);
       w.data = data_on[s] && snd_nxt[s] == snd_max[s] && !fin_sent[s];
       w.probe = want_probe[s];
       w.snd_nxt = snd_nxt[s];
