@@ -3111,7 +3111,7 @@ exactly the segment's length, and that no flushed or settled message is ever com
 From every state it also checks that all committed data can still be acknowledged and that
 every request can still settle.
 
-The two runs of ``make model`` gave these figures on the project's two-core machine.
+The two runs of ``make model`` gave these figures, each checker on two threads.
 
 .. list-table:: Model results
    :header-rows: 1
@@ -3122,13 +3122,13 @@ The two runs of ``make model`` gave these figures on the project's two-core mach
      - Rules fired
      - Time
    * - ``tmq_oe_messages``
-     - 8,036,426
-     - 37,786,071
-     - 128 s
+     - 11,199,467
+     - 52,558,097
+     - 212 s
    * - ``tmq_oe_transmit``
-     - 505,608
-     - 31,199,546
-     - 90 s
+     - 589,750
+     - 36,521,838
+     - 127 s
 
 Both models passed. The rules decided while writing them belong in the interface
 specification. The transmit model found that the orders-off rule of the design review, applied
@@ -3670,19 +3670,21 @@ unit's summaries by hand. Its expected values are worked out from the specificat
 are the handshake, SYN retries with doubling up to the retry limit, RST and a wrong ACK in
 SYN_SENT, data acknowledged, duplicate ACKs, timeouts with doubling up to the retry limit, window
 updates, the delayed ACK, probes, FIN both ways, simultaneous close, TIME_WAIT with a FIN again,
-a FIN resent on the last resent segment, SYN on an established session, an ACK beyond snd_max,
-RX_BYTES for payload dropped with such an ACK and for committed payload, a segment for a closed
-session, RSTs in and out of the window, the session end after ABORT, after a protocol error and
-with a partial message, a stopped tick, and reset in mid-traffic with a CONNECT right after it. Each counterexample and rule of the protocol models has a case
-of its own: a third duplicate ACK meeting a frame on the wire, an ACK past snd_nxt during a
-resend, an ACK ending mid-word, a resend bounded by the window, acceptance of segments beyond
-rcv_nxt, a receive ring smaller than the MSS, the FIN_WAIT_2 timeout and a commit after
-ORDERS_OFF. All 33 cases pass in the simulator and in Verilator with assertions on. The unit
-passes both lint tools and the elaboration check for latches, loops and undriven nets on its
-own. Synthesized alone with four sessions at the slow corner with the project's constraints, it
-has 27,530 cells, 5,217 of them registers, and a worst setup slack of +550 ps against the
-1,739 ps clock before layout. Its worst paths run from the summary and segment-report inputs
-into the compare stage and the retransmission count. It has not been placed and routed.
+a FIN resent on the last resent segment, a go-back with the FIN outstanding, probes answered
+with a closed and a sub-word window and with a retry limit of 0, unanswered probes up to the
+retry limit, SYN on an established session, an ACK beyond snd_max, RX_BYTES for payload dropped
+with such an ACK and for committed payload, a segment for a closed session, RSTs in and out of
+the window, the session end after ABORT, after a protocol error and with a partial message, a
+stopped tick, and reset in mid-traffic with a CONNECT right after it. Each counterexample and
+rule of the protocol models has a case of its own: a third duplicate ACK meeting a frame on the
+wire, an ACK past snd_nxt during a resend, an ACK ending mid-word, a resend bounded by the
+window, acceptance of segments beyond rcv_nxt, a receive ring smaller than the MSS, the
+FIN_WAIT_2 timeout and a commit after ORDERS_OFF. All @CASES@ cases pass in the simulator and in
+Verilator with assertions on. The unit passes both lint tools and the elaboration check for
+latches, loops and undriven nets on its own. Synthesized alone with four sessions at the slow
+corner with the project's constraints, it has @CELLS@ cells, @REGS@ of them registers, and a
+worst setup slack of @SLACK@ against the 1,739 ps clock before layout. Its worst paths run from
+@PATHS@. It has not been placed and routed.
 
 Order-entry receive
 ~~~~~~~~~~~~~~~~~~~
