@@ -4008,7 +4008,8 @@ snd_una rounded down to its word, snd_nxt and snd_max never fall out of that ord
 must be sent again goes on the last resent data segment when it fits in it, and it is sent alone
 only once snd_nxt has reached its sequence number, so it never goes ahead of data still to be
 resent. A window that holds no whole word is probed like a window of 0, and while the peer
-answers the probes the session stays open however long the window stays closed (`Timers`_).
+answers the probes the session stays open however long the window stays closed, as RFC 9293
+(section 3.8.6.1) requires (`Timers`_).
 
 Order-entry sessions
 ~~~~~~~~~~~~~~~~~~~~
@@ -4166,10 +4167,10 @@ that advances snd_una, and RTO_MAX at each doubling.
        an expiry snd_nxt moves back (`Retransmission`_). The expiry after RETRY_LIMIT expiries
        in a row aborts the session with an RST and loses it (last error RETRIES). While the
        peer's window holds no whole word (less than 8 bytes), the timer runs and doubles in the
-       same way and every expiry also owes a probe. An expiry in that state that follows an
-       answer of the peer since the previous expiry (a segment whose window the session took,
-       or whose ACK advanced snd_una) sets the retry count to 0 instead of counting, and never
-       aborts the session.
+       same way and every expiry also owes a probe. An expiry in that state with an answer of
+       the peer since the previous expiry (a segment whose window the session took, or whose
+       ACK advanced snd_una) sets the retry count to 0 instead of counting, and never aborts
+       the session.
    * - SYN retry
      - In SYN_SENT, the same rules, resending the SYN. Past the retry limit the session is
        closed and lost (last error SYN_RETRIES).
