@@ -586,10 +586,6 @@ package tmq_oe_model_pkg;
           continue;
         end
         requests[id].message = MESSAGE_REMOVED;
-
-        // A queued CANCEL that the exchange's own CANCELED has answered is removed silently,
-        // since every request gets exactly one answer
-        if (sides[requests[id].slot].flight_request != id) continue;
         clear_flight(id);
         reject(id, reason, requests[id].verdict == VERDICT_WAIT, requests[id].cycle);
 
@@ -1169,12 +1165,16 @@ package tmq_oe_model_pkg;
           unmatched(session, message, 1'b1);
         end
         MSG_CANCELED:
-        if (side.live && side.live_count == number && side.flight == KIND_CANCEL) begin
+        if (side.live && side.live_count == number && side.flight == KIND_CANCEL &&
+            requests[id].message == MESSAGE_COMMITTED) begin
           side.live = 1'b0;
           side.flight = KIND_NONE;
           side.flight_request = -1;
           expect_report(id, 1'b0, make_ack(requests[id].data, STATUS_ACCEPTED, 0), 1'b0, cycle);
         end else if (side.live && side.live_count == number) begin
+
+          // The exchange's own cancel, also while the side's CANCEL is unsent. That cancel stays
+          // in flight until its REJECTED, its removal or its reject verdict answers it.
           side.live = 1'b0;
           count(COUNT_EXCHANGE_CANCELS);
           unmatched(session, message, 1'b0);
