@@ -3,6 +3,7 @@
   localparam int END_ORDERS_OFF = 0;
   localparam int END_ABORT = 1;
   localparam int END_PEER_RESET = 2;
+  localparam int END_RELEASE = 3;
 
   // Acks taken at the port, counted by slot, and those of one watched slot in port order
   int unsigned acks_by_slot[SLOTS] = '{default: 0};
@@ -36,27 +37,36 @@
   endfunction
 
   // The exchange cancels a live order on its own while the side's CANCEL waits unsent behind a
-  // stalled MAC, the side's next NEW follows, then the session is cut
+  // stalled MAC. The CANCEL stays in flight, the side's next NEW is rejected IN_FLIGHT, and the
+  // cut of the session or the exchange's REJECTED of the CANCEL, once sent, answers it.
   task automatic exchange_cancel_queued_cancel(input int ending);
     string       name;
     logic [31:0] token;
     logic [31:0] value;
+    logic [31:0] start[3];
     longint      handshake;
     longint      frames;
+    int          reasons[3] = '{REASON_IN_FLIGHT, REASON_SESSION_DOWN, REASON_SESSION_LOST};
+    int unsigned wanted[3];
+    int          status;
     int          reason;
     int unsigned waited;
-    int unsigned expected_rejects;
-    bit          ok;
-    name = ending == END_ORDERS_OFF ? "ORDERS_OFF" : ending == END_ABORT ? "ABORT" : "peer RST";
-    reason = ending == END_ORDERS_OFF ? REASON_SESSION_DOWN : REASON_SESSION_LOST;
+    name = ending == END_ORDERS_OFF ? "ORDERS_OFF" : ending == END_ABORT ? "ABORT" :
+        ending == END_PEER_RESET ? "peer RST" : "MAC released";
     bring_up(1, 4);
+
+    // Answer the CANCEL expects, and the REJECTS it moves
+    status = ending == END_RELEASE ? STATUS_UNKNOWN : STATUS_REJECTED;
+    reason = ending == END_RELEASE ? 0 : ending == END_ORDERS_OFF ? REASON_SESSION_DOWN :
+        REASON_SESSION_LOST;
+    wanted = '{1, ending == END_ORDERS_OFF ? 1 : 0,
+               ending == END_ABORT || ending == END_PEER_RESET ? 1 : 0};
 
     // Make instrument 1 bid live
     request_settled(KIND_NEW, 1, 0);
     if (!model.live(2)) fail("instrument 1 bid not live after its NEW");
     token = make_token(2, model.sides[2].live_count);
-    read_reg(reject_counter(reason), value);
-    expected_rejects = value;
+    foreach (reasons[r]) read_reg(reject_counter(reasons[r]), start[r]);
 
     // Stall the MAC, then send the side's CANCEL
     note("MAC ready held low, CANCEL of instrument 1 bid");
@@ -72,7 +82,7 @@
       return;
     end
 
-    // The exchange cancels the order on its own, which answers the CANCEL
+    // The exchange cancels the order on its own, which leaves the CANCEL in flight unanswered
     note($sformatf("the exchange cancels token 0x%08h on its own", token));
     frames = u_rx.payload_frames;
     if (!exchange.cancel_order(0, token)) fail("the exchange holds no open order for instrument 1 bid");
@@ -83,35 +93,43 @@
     end
     if (u_rx.payload_frames == frames) fail("the exchange's CANCELED never reached the block");
     answer_received(0);
+    step(200);
+    if (model.live(2) || model.sides[2].flight != KIND_CANCEL) begin
+      fail("test error: the model does not hold instrument 1 bid not live with its CANCEL in flight");
+    end
+    if (watched_acks.size() != 0) begin
+      fail($sformatf("%0d acks for instrument 1 bid after the exchange's own CANCELED, expected none",
+                     watched_acks.size()));
+    end
+    read_reg(ADDR_COUNTERS + 12'(4 * COUNT_EXCHANGE_CANCELS), value);
+    if (value != 32'd1) fail($sformatf("EXCHANGE_CANCELS reads %0d, expected 1", value));
+    note("no ack for the CANCEL at the exchange's own CANCELED");
+
+    // The side's next request meets the CANCEL still in flight, so the source breaks its rule
+    note("NEW of instrument 1 bid while its CANCEL is unsent");
+    one_per_side = 1'b0;
+    send_request(KIND_NEW, 1, 0, 1010, 10, handshake);
     waited = 0;
     while (watched_acks.size() == 0 && waited < 500) begin
       step();
       waited++;
     end
-    if (watched_acks.size() != 1) begin
-      fail($sformatf("%0d acks for instrument 1 bid after the CANCELED, expected 1", watched_acks.size()));
-      u_tx.set_random(1000);
-      return;
-    end
-    if (watched_acks[0][9:0] != 10'd0) begin
-      fail($sformatf("the CANCEL was answered with status %0d reason %0d, expected status 0",
-                     watched_acks[0][9:8], watched_acks[0][7:0]));
-    end
-    note("CANCEL answered with status 0 by the exchange's CANCELED");
-
-    // The source sends the side's next request at once
-    note("NEW of instrument 1 bid, queued behind the answered CANCEL");
-    send_request(KIND_NEW, 1, 0, 1010, 10, handshake);
     step(20);
-    if (model.requests[$].message != MESSAGE_QUEUED) fail("the NEW after the CANCEL's answer was not queued");
+    if (watched_acks.size() != 1 || watched_acks[0][9:8] != 2'(STATUS_REJECTED) ||
+        watched_acks[0][7:0] != 8'(REASON_IN_FLIGHT)) begin
+      fail($sformatf("%0d acks for the NEW behind the unsent CANCEL, expected one reject IN_FLIGHT",
+                     watched_acks.size()));
+    end else begin
+      note($sformatf("NEW answered: %s", report_text(1'b0, watched_acks[0])));
+    end
 
-    // Cut the session while both messages wait
-    note($sformatf("%s of session 0 with the answered CANCEL and the NEW still queued", name));
+    // Cut the session while the CANCEL waits, or let it go
+    note($sformatf("%s with the CANCEL still unsent", name));
     case (ending)
       END_ORDERS_OFF:
       write_expect(session_address(0, SESSION_COMMAND), COMMAND_ORDERS_OFF, RESP_OKAY, "ORDERS_OFF");
       END_ABORT: write_expect(session_address(0, SESSION_COMMAND), COMMAND_ABORT, RESP_OKAY, "ABORT");
-      default: begin
+      END_PEER_RESET: begin
         exchange.rst_now[0] = tmq_oe_exchange_pkg::RST_AT_SND_NXT;
         tcp_wait_state(0, TCP_CLOSED, 500, "RST at rcv_nxt");
 
@@ -119,13 +137,20 @@
         // frame ends
         model.cut_cycle[0] = cycle;
       end
+      default: ;
     endcase
     step(60);
     u_tx.set_random(1000);
     if (ending == END_ABORT) wait_sweep(0);
     if (ending == END_PEER_RESET) tcp_session_end(0, "RST at rcv_nxt");
+    if (ending == END_RELEASE) begin
+      settle();
+      if (exchange.cancels_in[0] != 1) begin
+        fail($sformatf("the exchange received %0d CANCELs, expected 1", exchange.cancels_in[0]));
+      end
+    end
 
-    // Let every answer due leave, and a second one for the CANCEL with them
+    // Let every answer due leave, and any extra one for the CANCEL with them
     waited = 0;
     while (model.reports_due() != 0 && waited < 2000) begin
       step();
@@ -133,37 +158,34 @@
     end
     step(200);
 
-    // Exactly one answer for the CANCEL and one for the NEW
+    // Exactly one answer for the CANCEL, after the NEW's
     foreach (watched_acks[k]) begin
       note($sformatf("ack %0d of instrument 1 bid: %s", k, report_text(1'b0, watched_acks[k])));
     end
-    ok = watched_acks.size() == 2 && watched_acks[0][9:0] == 10'd0 &&
-        watched_acks[1][9:8] == 2'(STATUS_REJECTED) && watched_acks[1][7:0] == 8'(reason);
-    if (!ok) begin
-      fail($sformatf(
-           "%s: %0d acks for instrument 1 bid after the CANCEL, expected 2 (status 0 for the CANCEL from the exchange's CANCELED, then one reject %0d for the NEW); the removal answered the CANCEL again",
-           name,
-           watched_acks.size(),
-           reason
-           ));
+    if (watched_acks.size() != 2 || watched_acks[1][9:8] != 2'(status) ||
+        watched_acks[1][7:0] != 8'(reason)) begin
+      fail($sformatf("%s: %0d acks for instrument 1 bid, expected 2 (IN_FLIGHT for the NEW, then status %0d reason %0d for the CANCEL)",
+                     name, watched_acks.size(), status, reason));
 
-      // Drop the extra acks from the model, so that later checks report only later faults
+      // Drop extra acks from the model, so that later checks report only later faults
       model.observed[2].delete();
     end
     settle();
-    read_reg(reject_counter(reason), value);
-    if (value != expected_rejects + 1) begin
-      fail($sformatf("%s: REJECTS of reason %0d moved by %0d, expected 1 (the NEW alone)", name, reason,
-                     value - expected_rejects));
+    foreach (reasons[r]) begin
+      read_reg(reject_counter(reasons[r]), value);
+      if (value - start[r] != wanted[r]) begin
+        fail($sformatf("%s: REJECTS[%0d] moved by %0d, expected %0d", name, reasons[r], value - start[r],
+                       wanted[r]));
+      end
     end
-    check_reg(reject_counter(REASON_SESSION_DOWN), "SESSION_DOWN rejects");
-    check_reg(reject_counter(REASON_SESSION_LOST), "SESSION_LOST rejects");
+    check_order_counters(name);
     watched_slot = -1;
+    one_per_side = 1'b1;
 
     // The side takes orders again on an open session
-    if (ending != END_ORDERS_OFF) begin
+    if (ending == END_ABORT || ending == END_PEER_RESET) begin
       connect(0);
-    end else begin
+    end else if (ending == END_ORDERS_OFF) begin
       write_expect(session_address(0, SESSION_COMMAND), COMMAND_ORDERS_ON, RESP_OKAY, "ORDERS_ON");
       step(int'(QUEUE_WINDOW));
     end
@@ -186,6 +208,11 @@
     exchange_cancel_queued_cancel(END_PEER_RESET);
   endtask
   `OE_TEST("oe_exchange_cancel_queued_cancel_session_end", test_exchange_cancel_queued_cancel_session_end)
+
+  task automatic test_exchange_cancel_queued_cancel_sent();
+    exchange_cancel_queued_cancel(END_RELEASE);
+  endtask
+  `OE_TEST("oe_exchange_cancel_queued_cancel_sent", test_exchange_cancel_queued_cancel_sent)
 
   // Send one request and offer its verdict the given number of cycles after its handshake. The
   // handshake cycle is read on the falling edge before it, so that a delay of 1 is exact.
