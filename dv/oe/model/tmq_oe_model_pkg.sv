@@ -548,7 +548,7 @@ package tmq_oe_model_pkg;
       orders_open[session] = 1'b0;
       open_changed[session] = cycle;
       cut_cycle[session] = cycle;
-      flush(session, REASON_SESSION_DOWN, 1'b0);
+      flush(session, REASON_SESSION_DOWN, 1'b0, cycle);
     endfunction
 
     // End of a connection: flush with SESSION_LOST, then the sweep of the order table
@@ -558,7 +558,7 @@ package tmq_oe_model_pkg;
       open_changed[session] = cycle;
       if (exact_cut) cut_cycle[session] = cycle;
       connected[session] = 1'b0;
-      flush(session, REASON_SESSION_LOST, 1'b1);
+      flush(session, REASON_SESSION_LOST, 1'b1, cycle);
       for (int n = 0; n < int'(sizes.instruments); n++) begin
         if (session_of[n] != session) continue;
         for (int k = 0; k < 2; k++) begin
@@ -576,7 +576,7 @@ package tmq_oe_model_pkg;
       end
     endfunction
 
-    function void flush(int session, int reason, bit drop_software);
+    function void flush(int session, int reason, bit drop_software, longint cut);
       queued_t kept[$];
       int      id;
       for (int k = 0; k < int'(pending[session].size()); k++) begin
@@ -589,19 +589,16 @@ package tmq_oe_model_pkg;
         clear_flight(id);
         reject(id, reason, requests[id].verdict == VERDICT_WAIT, requests[id].cycle);
 
-        // A request taken just before the cut may instead meet the closed session at its queue
-        if (drop_software && requests[id].cycle >= cycle_now() - QUEUE_WINDOW) begin
+        // A request taken near the cut, or after it while the flush waits for a frame, may instead
+        // meet the closed session at its queue
+        if (drop_software && requests[id].cycle >= cut - QUEUE_WINDOW) begin
           expected[requests[id].slot][$].alternative =
               make_ack(requests[id].data, STATUS_REJECTED, REASON_SESSION_DOWN);
           expected[requests[id].slot][$].has_alternative = 1'b1;
         end
-        if (requests[id].cycle >= cycle_now() - QUEUE_WINDOW) add_slack(requests[id].slot, id);
+        if (requests[id].cycle >= cut - QUEUE_WINDOW) add_slack(requests[id].slot, id);
       end
       pending[session] = kept;
-    endfunction
-
-    function longint cycle_now();
-      return tmq_oe_log::cycle;
     endfunction
 
     // Reports

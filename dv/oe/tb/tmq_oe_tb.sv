@@ -315,9 +315,12 @@ module tmq_oe_tb;
     tmq_oe_log::note(message);
   endfunction
 
-  // Session cuts that wait for a frame whose last beat was offered without abort and is held
+  // Session cuts that wait for the end of the session's frame on the wire at the write, named by
+  // the cycle of its first beat, and that cycle of the last frame the scoreboard has taken
   int     cut_command[MAX_SESSIONS] = '{default: 0};
   longint cut_write_cycle[MAX_SESSIONS];
+  longint cut_frame_start[MAX_SESSIONS];
+  longint last_frame_start = -1;
 
   // Forget everything that a reset of the block discards
   function automatic void reset_scoreboard();
@@ -329,6 +332,7 @@ module tmq_oe_tb;
     fill_since = -1;
     verdicts_on_shadow = 1'b0;
     foreach (cut_command[s]) cut_command[s] = 0;
+    last_frame_start = -1;
   endfunction
 
   always @(negedge rst_ni) reset_scoreboard();
@@ -417,10 +421,10 @@ module tmq_oe_tb;
     u_verdicts.push(make_verdict(slot, pass), cycle + delay);
   endfunction
 
-  // The session of a frame whose last beat is offered now without abort and not taken
-  function automatic int held_last_beat();
+  // The session of the frame offered now, or -1 when none is offered or its ports are not yet in
+  function automatic int wire_session();
     logic [7:0] bytes[$];
-    if (!(tx_valid && tx_last && !tx_abort && !tx_ready)) return -1;
+    if (!tx_valid) return -1;
     bytes = u_tx.current.bytes;
     if (bytes.size() < 36) return -1;
     return model.session_of_port(int'({bytes[34], bytes[35]}));
@@ -431,13 +435,17 @@ module tmq_oe_tb;
     else model.orders_off(session, when);
   endfunction
 
-  // ORDERS_OFF and ABORT cut the model's queue at once, unless the held frame still commits
+  // ORDERS_OFF and ABORT cut the model's queue at once, unless a frame of the session is on the
+  // wire. Its last beat may be offered in the next cycle without abort and commit, so the flush
+  // waits until the scoreboard has taken that frame, while the cut cycle is known at once. A frame
+  // whose ports are not yet in is at least three beats from its last and is aborted.
   function automatic void cut_session(int session, int command);
-    if (held_last_beat() == session) begin
+    if (wire_session() == session && u_tx.current.first_cycle != last_frame_start) begin
       cut_command[session] = command;
       cut_write_cycle[session] = cycle;
-      note($sformatf("session %0d: cut waits for the frame whose last beat was offered without abort",
-                     session));
+      cut_frame_start[session] = u_tx.current.first_cycle;
+      model.cut_cycle[session] = cycle;
+      note($sformatf("session %0d: cut waits for the end of the frame on the wire", session));
     end else begin
       apply_cut(session, command, cycle);
     end
@@ -515,8 +523,9 @@ module tmq_oe_tb;
         frame = u_tx.frames.pop_front();
         if (keep_frames) frames_seen.push_back(frame);
         model.frame(frame);
+        last_frame_start = frame.first_cycle;
         for (int s = 0; s < int'(SIZES.sessions); s++) begin
-          if (cut_command[s] != 0) begin
+          if (cut_command[s] != 0 && cut_frame_start[s] == frame.first_cycle) begin
             apply_cut(s, cut_command[s], cut_write_cycle[s]);
             cut_command[s] = 0;
           end

@@ -570,9 +570,6 @@
         target = model.requests[last_id].cycle + QUEUE_WINDOW + 2;
       while (cycle < target) step();
 
-      // Start the cut away from a frame's last beat too, because a commit in the cycle after the
-      // write is allowed and the scoreboard takes it for a flushed message
-      while (tx_valid && !(u_tx.beats_taken < 2)) step();
       waiting = waiting_messages(session);
       note($sformatf("round %0d: %s of session %0d with %0d of its messages waiting for verdicts",
                      round, command == COMMAND_ABORT ? "ABORT" : "ORDERS_OFF", session, waiting));
@@ -622,3 +619,71 @@
     if (cuts_waiting == 0) fail("test error: no cut met a message waiting for its verdict");
   endtask
   `OE_TEST("oe_orders_off_waiting_verdicts", test_orders_off_waiting_verdicts)
+
+  // ORDERS_OFF or ABORT written at each beat of a firm NEW's frame, so that one lands in the cycle
+  // before its last beat's first offer, where the frame may commit or abort
+  task automatic test_cut_at_frame_end();
+    longint      handshake;
+    longint      first_beat;
+    longint      written;
+    longint      offered;
+    int          command;
+    int          ticket;
+    int          slot;
+    int          id;
+    int          early;
+    int unsigned waited;
+    int unsigned next_cycle = 0;
+    int unsigned committed = 0;
+    logic [ 1:0] resp;
+    bring_up(1, 16);
+    keep_frames = 1'b1;
+    for (int trial = 0; trial < 24; trial++) begin
+      command = trial % 2 == 0 ? COMMAND_ORDERS_OFF : COMMAND_ABORT;
+      early = 1 + (trial / 2) % 6;
+      slot = 2 * (trial % 16);
+
+      // Write the cut once the beat that many beats before the last is taken
+      push_request(KIND_NEW, trial % 16, 0, 1000 + trial, 10);
+      waited = 0;
+      while (!(tx_valid && tx_ready && u_tx.beats_taken == NEW_FRAME_LAST_BEAT - early) &&
+             waited < 500) begin
+        step();
+        waited++;
+      end
+      first_beat = u_tx.current.first_cycle;
+      ticket = u_axi.write_start(session_address(0, SESSION_COMMAND), command);
+      u_axi.write_wait(ticket, resp);
+      if (resp != RESP_OKAY) fail($sformatf("trial %0d: cut answered %0d", trial, resp));
+      written = u_axi.write_cycle_of[ticket];
+      step(4);
+      offered = -1;
+      foreach (frames_seen[k]) if (frames_seen[k].first_cycle == first_beat) offered = frames_seen[k].last_offer_cycle;
+      if (offered < 0) fail($sformatf("trial %0d: the NEW's frame never ended", trial));
+      if (offered == written + 1) next_cycle++;
+
+      // The scoreboard takes the frame's commit or abort before the flush
+      id = int'(model.requests.size()) - 1;
+      if (command == COMMAND_ABORT) wait_sweep(0);
+      settle();
+      if (model.requests[id].message == MESSAGE_COMMITTED) committed++;
+      note($sformatf("trial %0d: %s taken in cycle %0d, last beat first offered in %0d, NEW %s", trial,
+                     command == COMMAND_ABORT ? "ABORT" : "ORDERS_OFF", written, offered,
+                     model.requests[id].message == MESSAGE_COMMITTED ? "committed" : "flushed"));
+
+      // Open the session again and clear the side
+      if (command == COMMAND_ABORT) begin
+        connect(0);
+      end else begin
+        write_expect(session_address(0, SESSION_COMMAND), COMMAND_ORDERS_ON, RESP_OKAY, "ORDERS_ON");
+        step(int'(QUEUE_WINDOW));
+        if (model.live(slot)) request_settled(KIND_CANCEL, trial % 16, 0);
+      end
+      frames_seen.delete();
+    end
+    keep_frames = 1'b0;
+    note($sformatf("%0d cuts in the cycle before the last beat's offer, %0d frames committed", next_cycle,
+                   committed));
+    if (next_cycle == 0) fail("test error: no cut was taken in the cycle before the last beat's offer");
+  endtask
+  `OE_TEST("oe_cut_at_frame_end", test_cut_at_frame_end)
