@@ -548,13 +548,12 @@
       join_none
       step($urandom_range(100, 300));
 
-      // A burst on the session to cut, whose verdicts pass 100 cycles after their requests. None
+      // A burst on the session to cut, whose verdicts come 100 cycles after their requests. None
       // is known before the cut, so nothing of the session commits and no answer of it races the
-      // cut. The verdicts all pass, because a reject that meets the removal makes the count of the
-      // removal's rejects depend on the cycle of the removal, which the specification leaves open.
+      // cut. A reject verdict then drops the held answer of the removal, which REJECTS still counts.
       verdict_delay_min = 100;
       verdict_delay_max = 100;
-      verdict_pass_permille = 1000;
+      verdict_pass_permille = 600;
       first_id = int'(model.requests.size() + u_source.pending());
       session_burst(session, 24, burst_size);
       last_id = int'(model.requests.size() + u_source.pending()) - 1;
