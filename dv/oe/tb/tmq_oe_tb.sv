@@ -315,8 +315,8 @@ module tmq_oe_tb;
     tmq_oe_log::note(message);
   endfunction
 
-  // Session cuts that wait for the end of the session's frame on the wire at the write, named by
-  // the cycle of its first beat, and that cycle of the last frame the scoreboard has taken
+  // Cuts waiting for the frame on the wire at their write, each frame named by its first beat's
+  // cycle, and the first beat's cycle of the last frame taken
   int     cut_command[MAX_SESSIONS] = '{default: 0};
   longint cut_write_cycle[MAX_SESSIONS];
   longint cut_frame_start[MAX_SESSIONS];
@@ -421,7 +421,8 @@ module tmq_oe_tb;
     u_verdicts.push(make_verdict(slot, pass), cycle + delay);
   endfunction
 
-  // The session of the frame offered now, or -1 when none is offered or its ports are not yet in
+  // The session of the frame offered now, or -1 when none is offered or its TCP ports are not
+  // yet taken
   function automatic int wire_session();
     logic [7:0] bytes[$];
     if (!tx_valid) return -1;
@@ -438,7 +439,7 @@ module tmq_oe_tb;
   // ORDERS_OFF and ABORT cut the model's queue at once, unless a frame of the session is on the
   // wire. Its last beat may be offered in the next cycle without abort and commit, so the flush
   // waits until the scoreboard has taken that frame, while the cut cycle is known at once. A frame
-  // whose ports are not yet in is at least three beats from its last and is aborted.
+  // whose TCP ports are not yet taken is at least three beats from its last, so it is aborted.
   function automatic void cut_session(int session, int command);
     if (wire_session() == session && u_tx.current.first_cycle != last_frame_start) begin
       cut_command[session] = command;
