@@ -3679,12 +3679,12 @@ stopped tick, and reset in mid-traffic with a CONNECT right after it. Each count
 rule of the protocol models has a case of its own: a third duplicate ACK meeting a frame on the
 wire, an ACK past snd_nxt during a resend, an ACK ending mid-word, a resend bounded by the
 window, acceptance of segments beyond rcv_nxt, a receive ring smaller than the MSS, the
-FIN_WAIT_2 timeout and a commit after ORDERS_OFF. All @CASES@ cases pass in the simulator and in
+FIN_WAIT_2 timeout and a commit after ORDERS_OFF. All 35 cases pass in the simulator and in
 Verilator with assertions on. The unit passes both lint tools and the elaboration check for
 latches, loops and undriven nets on its own. Synthesized alone with four sessions at the slow
-corner with the project's constraints, it has @CELLS@ cells, @REGS@ of them registers, and a
-worst setup slack of @SLACK@ against the 1,739 ps clock before layout. Its worst paths run from
-@PATHS@. It has not been placed and routed.
+corner with the project's constraints, it has 27,857 cells, 5,221 of them registers, and a
+worst setup slack of +530 ps against the 1,739 ps clock before layout. Its worst paths run from
+the segment-report inputs into the retransmission count. It has not been placed and routed.
 
 Order-entry receive
 ~~~~~~~~~~~~~~~~~~~
