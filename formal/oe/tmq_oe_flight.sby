@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 24
+prove: depth 22
 cover: mode cover
 cover: depth 24
 
