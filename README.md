@@ -338,17 +338,17 @@ and each names the make target that measured it.
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
 | Request handshake to the first beat of its frame, idle link, session and window open | 8 cycles, verdicts off or speculation on | 7 cycles with verdicts off, 6 with speculation on and the verdict late in the frame (`oe_target_request_latency`) | `make test` |
-| Last beat of a received segment to the first beat of its answer's ack or fill, ports ready | 12 cycles | 12 cycles worst for ACCEPTED (`oe_target_answer_latency`), and 3 decoder cycles from the commit for every answer kind in the decoder's bench (`tmq_oe_decode_tb`) | `make test` |
+| Last beat of a received segment to the first beat of its answer's ack or fill, ports ready | 12 cycles | 12 cycles for each of ACCEPTED, REPLACED, EXECUTED, CANCELED and REJECTED, each alone in its segment (`oe_answer_latency_each_kind`), 12 worst for ACCEPTED (`oe_target_answer_latency`), and 3 decoder cycles from the commit for every answer kind in the decoder's bench (`tmq_oe_decode_tb`) | `make test` |
 | Requests taken while the session queues have room | one a cycle | 64 requests over 4 sessions in 64 cycles (`oe_target_request_rate`), 24 in 24 cycles with the verdict port on (`oe_review_o6`) | `make test` |
 | Transmit | back-to-back new-data frames with at most one idle cycle, full MSS segments when messages wait | one idle cycle at most between new-data frames, 28 waiting NEWs in one segment (`oe_review_o7`) | `make test` |
 | Receive | one beat a cycle, back-to-back minimum frames, nothing dropped | 300 back-to-back minimum frames taken at one beat a cycle with none dropped, in the receive unit's bench (`tmq_oe_rx_tb`); no top-level test measures it | `make test` |
-| Acks, fills and committed messages against the reference and exchange models | exact | every ack and fill per side, and every message each session committed, in 74 top-level runs (directed, TCP, the design review's cases O1 to O11, the protocol models' two cases, random on fixed seeds with network faults) and in the chain of engine, gate and this block (`tmq_oe_chain_tb`) | `make test` |
-| Clock at the slow corner | 575 MHz (1,739 ps) | 1,335 ps by the layout estimate, worst path before repair -12.8 ps (known issues) | `make synth-oe` |
-| Cells and area | | 201,033 cells (40,328 registers), 48,068 um2 with the RAM macros | `make synth-oe` |
+| Acks, fills and committed messages against the reference and exchange models | exact | every ack and fill per side, and every message each session committed, in 88 top-level runs (directed, TCP, the design review's cases O1 to O11, the protocol models' two cases, random on fixed seeds with network faults) and in the chain of engine, gate and this block (`tmq_oe_chain_tb`) | `make test` |
+| Clock at the slow corner | 575 MHz (1,739 ps) | 1,471 ps by the layout estimate, worst path before repair -0.8 ps (known issues) | `make synth-oe` |
+| Cells and area | | 204,801 cells (40,399 registers), 48,360 um2 with the RAM macros | `make synth-oe` |
 | Line and branch coverage of the RTL | 90%, and the test plan's cover points | lines 3,117 of 3,207 (97.2%), branches 1,063 of 1,113 (95.5%), with five exclusions, each with its reason in `lint/verilator.vlt`; the 60 bins of the test plan's cover points each hit | `make coverage` |
 | Mutants caught | 30 of 30, at most two waived | 30 rows over seven units (the rings drew none), 15 control and 15 data: 25 killed, 4 proved equivalent, none waived, and row 120 surviving without a closed proof (known issues) | `make mutants` |
-| Formal proofs | one answer per request, one request in flight per side, snd_max moves only at a commit and by its length, no overflow | six of seven pass: at most one answer per request (bounded, depth 12), snd_max (depth 24), report FIFO (depth 24), send queues (depth 14), transmit ring (depth 24), software receive FIFO (unbounded); the in-flight proof fails (known issues). Each property also runs as concurrent assertions in every top-level test. | `make formal` |
-| Protocol models | | messages model 8,036,426 states in 128 s, transmit pipeline model 505,608 states in 90 s, no error | `make model` |
+| Formal proofs | one answer per request, one request in flight per side, snd_max moves only at a commit and by its length, no overflow | all seven pass: at most one answer per request (bounded, depth 12), one request in flight per side (bounded, depth 22), snd_max (depth 24), report FIFO (depth 24), send queues (depth 14), transmit ring (depth 24), software receive FIFO (unbounded). Each property also runs as concurrent assertions in every top-level test. | `make formal` |
+| Protocol models | | messages model 11,199,467 states in 212 s, transmit pipeline model 589,750 states in 127 s, no error | `make model` |
 
 ## Known issues
 
@@ -373,8 +373,12 @@ and each names the make target that measured it.
 | The port checker of the gate's testbench stops checking the exposure of a side whose source sends a second request before the first is answered, until a cancel or a reset clears the side. | The checker keeps a small shadow of each side and cannot tell which of two waiting requests a reject answers. The reference model checks every such case exactly. |
 | While a refusal of the gate lasts (a long limit or the kill), the quote engine requotes the refused side about every 30 cycles (`tmq_risk_chain_tb`). | This is the engine's specified behaviour. It adds message load between the engine and the gate, not at order entry. |
 | The order-entry engine is not laid out, its routed netlists are not proved equivalent, no gate-level run was made of it, and it is not released. | Its specification, RTL, tests, proofs, mutants and coverage are in place; layout, equivalence, the gate-level run and the release are the next steps. |
-| Before repair, synthesis of the order-entry engine reports -12.8 ps on a path from the request port through the orders unit's verdict-wait flag and the configuration unit's command check into a session's heartbeat timer (`make synth-oe`). | The layout estimate meets the clock at 1,335 ps. Registering the flag would change which CONTROL writes are refused in the cycle a request is taken, so it was left for the layout work. |
-| The order-entry in-flight proof (`tmq_oe_flight`) fails: when the exchange cancels a live order on its own while the side's CANCEL is still queued and unsent, the CANCELED is taken as the CANCEL's answer, and a NEW for the side can then be queued behind the old CANCEL. If ORDERS_OFF or the session's end then removes that CANCEL, its request is answered a second time. The proof is listed in `formal/known_failures.txt`. | The specification has no rule yet for an answer that the exchange cannot have given to a message it has not received. Either the flight must stay until the CANCEL's own answer, or the removal must answer only a request that is still in flight. |
+| Before repair, synthesis of the order-entry engine reports -0.8 ps on a path in the orders unit's pipeline, from its stage 1 register to the stage 2 forwarding flag (`make synth-oe`). | The layout estimate meets the clock at 1,471 ps. The block is not laid out yet, so the path is left for its layout. |
+| The reset from a block's synchronizer to its units' `rst_ni` ports is timed in no layout. Each unit layout times its own reset tree from that port, for recovery and removal at both corners. | No block is laid out as a whole, and synthesis leaves reset nets unbuffered. The stretch in the top is given the port budget of 347.8 ps (`syn/README.rst`). |
+| An order-entry session probes the peer's window only while it holds no whole word. A window of a word or more that is still smaller than the first queued message starts no probe, so if the peer's window update is lost those messages wait until the peer sends again. | The interface specification ties persist to a window that holds no whole word. |
+| An order-entry session whose peer's window is closed with no data outstanding is never ended for unanswered probes. | Retries are counted only at retransmission expiries, which need data outstanding. |
+| No order-entry test drives an exchange's own CANCELED that crosses the commit of the side's CANCEL within a few cycles, or one that arrives after the CANCEL's reject verdict but before its removal reaches the order table. | The reference model decides whether a CANCEL was sent at its frame's end, so such a race can be judged differently by the model and the block. |
+| The order-entry testbench counts a window update (cover bin `window_update`) against the MSS register, not the session's MSS. | The cover module reads the register, while the rule of the interface specification names the session's MSS, which a peer's smaller MSS option lowers. |
 | The order-entry answer proof shows at most one answer per request, bounded at depth 12 at one instrument, and not that every request is answered. | The solver's time grows about fourfold a step past step 10. The top-level tests check that every request gets exactly one answer. |
 | Mutant row 120 of the order-entry engine (the send queue's removal pick defaulting to another session) survives its test without a closed proof, and is listed in `dv/mutants/known_survivors.txt`. | It changes the removal event only while the event is not valid, which the orders unit never reads. An eqy run proves 4,164 of 4,166 partitions equal, and the two left are the event's session bits. |
 | Rows 109 and 124 of the order-entry engine are proved equivalent at four sessions only. | The specification allows fewer sessions, where both faults are real, and no test runs a build of fewer than four sessions. |
