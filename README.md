@@ -286,12 +286,12 @@ The figures below are measured on the present RTL. Each names the make target th
 | Line and branch coverage of the RTL | 90% | lines 100.0%, branches 99.8%, every exclusion with its reason in `lint/verilator.vlt`; the five corner cases of the requirements each hit | `make coverage` |
 | Mutants caught | 30 of 30, at most two waived | 30 rows over all seven units, 15 control and 15 data: 25 killed, 3 proved equivalent, 2 waived with reasons (`dv/mutants/table.csv`) | `make mutants` |
 | Formal proofs | constraint unit and in-flight tracking | constraint unit (grid, post-only, ordering, collar, range) at 4-bit prices by k-induction of depth 10; per-side in-flight tracking (one request per side, own flight, requote after ack, no cancel dropped, no side live after the kill drains, request stream, kill bound) at 2 instruments by k-induction of depth 6 | `make formal` |
-| Layout per unit, both corners | routed, no DRC violation, no negative slack, equivalent | met by all seven units in one run (decision and configuration at 64 instruments, inventory and ingress with trimmed register-file rails), each proved equivalent to its RTL (`syn/README.rst`) | `make pnr` |
+| Layout per unit, both corners | routed, no DRC violation, no negative slack, equivalent | met by all seven units in one run (decision and configuration at 64 instruments, inventory and ingress with trimmed register-file rails), worst setup slack 150.8 ps at the slow corner (configuration unit), worst hold slack 16.6 ps at the fast one (inventory unit), recovery and removal of the reset met with at least 409.2 and 33.0 ps, each proved equivalent to its RTL (`syn/README.rst`) | `make pnr` |
 | Synthesized netlist started from unknown values | one top-level test passes, control outputs known out of reset | `smoke` passes, every valid and ready output known at each of the 2,637 edges out of reset | `make gl` |
 
 ### Order-book builder
 
-The figures below are those of the builder's first release, 1.0. Each names the make target that measured it.
+The figures below are those of the builder's first release, 1.0, but for the layout row, which was measured again on the present constraints. Each names the make target that measured it.
 
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
@@ -304,7 +304,7 @@ The figures below are those of the builder's first release, 1.0. Each names the 
 | Records against the reference model | exact for every message sequence | every record bit for bit in 83 top-level runs at the default and a small configuration, 30 level book unit scenarios and the run into the engine (`tmq_book_levels_tb`, `tmq_book_chain_tb`) | `make test` |
 | Clock at the slow corner | 575 MHz (1,739 ps) | worst path before repair +46.6 ps of slack, 878 ps by the layout estimate | `make synth-book` |
 | Cells and area | | 229,114 cells (33,860 registers), 261,048 um2 with 76 RAM macros | `make synth-book` |
-| Layout per unit, both corners | routed, no DRC violation, no negative slack, equivalent | met by all five units (order table and level book at reduced sizes), worst setup slack 608.6 ps at the slow corner and worst hold slack 12.9 ps at the fast one, each proved equivalent to its RTL | `make pnr PNR_UNITS=` |
+| Layout per unit, both corners | routed, no DRC violation, no negative slack, equivalent | met by all five units (order table and level book at reduced sizes), worst setup slack 699.2 ps at the slow corner and worst hold slack 11.1 ps at the fast one, recovery and removal of the reset met with at least 699.2 and 21.7 ps, each proved equivalent to its RTL | `make pnr` |
 | Line and branch coverage of the RTL | 90% | lines 808 of 815 (99.1%), branches 293 of 297 (98.7%), with no exclusion; the 9 cover points of the test plan each hit | `make coverage` |
 | Mutants caught | 30 of 30, at most two waived | 30 rows over the five units, 15 control and 15 data: 27 killed, 3 proved equivalent, none waived (`dv/mutants/table.csv`) | `make mutants` |
 | Formal proofs | live once, sorted levels, forwarding, no FIFO overflow | all four at 2 instruments, 2 sets of 2 ways, a stash of 2 and 4 levels by k-induction (order table depth 8, level book depth 4, credit depth 12), with covers of both FIFO cases of the review | `make formal` |
@@ -312,8 +312,8 @@ The figures below are those of the builder's first release, 1.0. Each names the 
 
 ### Pre-trade risk gate
 
-The figures below are those of the gate's first release, 1.0. Each names the make target that
-measured it.
+The figures below are those of the gate's first release, 1.0, but for the layout row, which was
+measured again on the present constraints. Each names the make target that measured it.
 
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
@@ -324,7 +324,7 @@ measured it.
 | Passes, rejects, reasons and state against the reference model | exact for every event sequence | every beat bit for bit and every read-back and counter in 67 top-level runs at the default and a small configuration, and in the run of the engine through the gate (`tmq_risk_chain_tb`) | `make test` |
 | Clock at the slow corner | 575 MHz (1,739 ps) | worst path before repair +220.2 ps of slack, 919 ps by the layout estimate | `make synth-risk` |
 | Cells and area | | 65,351 cells (13,417 registers), 29,394 um2 with 72 RAM macros | `make synth-risk` |
-| Layout per unit, both corners | routed, no DRC violation, no negative slack, equivalent | met by all five units at full size, worst setup slack 163.4 ps at the slow corner (limits unit) and worst hold slack 13.3 ps at the fast one (intake unit), each proved equivalent to its RTL (`syn/README.rst`) | `make pnr BLOCK=risk` |
+| Layout per unit, both corners | routed, no DRC violation, no negative slack, equivalent | met by all five units at full size, worst setup slack 230.9 ps at the slow corner (state unit) and worst hold slack 12.9 ps at the fast one (intake unit), recovery and removal of the reset met with at least 771.6 and 22.9 ps, each proved equivalent to its RTL (`syn/README.rst`) | `make pnr` |
 | Line and branch coverage of the RTL | 90%, and the test plan's cover points | lines 863 of 863 (100%), branches 264 of 265 (99.6%), with no exclusion; the 55 bins of the test plan's cover points each hit | `make coverage` |
 | Mutants caught | 30 of 30, at most two waived | 30 rows over the five units, 15 control and 15 data: 26 killed, 4 proved equivalent (rows 72, 76, 86 and 93), none waived (`dv/mutants/table.csv`) | `make mutants` |
 | Formal proofs | long and short limits per side, one answer per request, one request in flight per side, no FIFO overflow | all four closed by k-induction at 2 instruments and FIFO depths of 2 (depth 6 for the limits, answers and in-flight proofs, 4 for the FIFOs), with a fifth proof of the intake's issue order (depth 4); the planted faults they are meant to catch, row 89 among them, each fail them, and the cuts are listed under "Gate verification plan" in the design description | `make formal` |
