@@ -364,7 +364,7 @@ and each names the make target that measured it.
 | ERROR instrument cannot be raised at the full size. | Commands decode the instrument from 10 bits, which cannot name an instrument of 1,024 or more. |
 | The proofs hold at reduced sizes only (4-bit prices for the constraint unit, 2 and 4 instruments for the decision unit). | k-induction at larger sizes was not run within the time of a CI run. `FORMAL_TASKS="prove prove_wide cover"` adds the 4-instrument proof, which takes about 5 minutes. |
 | A bounded check of depth 14 did not find the fault of a scanner step that ignores whether its side is in flight. | The side state filters the scanner's candidates, so the fault shows only in the full proof, which does not close with it. |
-| The builder's level book is laid out at 64 instruments with about 52,000 cells, past the 40,000 cells of one layout run. | Its 16 levels a side set the logic that must meet the clock, so only the RAM was reduced. It routes cleanly in about 10 minutes, and one run at full size (75,134 cells after layout) passed every check with 131.9 ps of setup slack (`syn/README.rst`). |
+| The builder's level book is laid out at 64 instruments with about 52,000 cells, past the 40,000 cells of one layout run. | Its 16 levels a side set the logic that must meet the clock, so only the RAM was reduced. It routes cleanly in about 5 minutes, and a run at full size with the present constraints (76,317 cells after layout) passed every check with 142.5 ps of setup slack (`syn/README.rst`). |
 | The builder's level short (LEVEL_SHORT, ERROR bit 8) is reached at the ports only past the epoch limit, so no top-level test reaches it. The level book unit testbench (`tmq_book_levels_tb`) drives both of its cases directly. | The order table governs every decrease, so a short needs an order that came back after 65,536 clears of its instrument, which `book_small_epoch_wrap` avoids by writing the order's set. |
 | The gate's proofs hold at 2 instruments and FIFO depths of 2, with the configuration unit cut away, the open notional and the rate bucket left free, and narrow values in the exposure proof. | Induction at larger sizes was not tried within the minutes a proof can have in CI. The top-level tests and the checker bound to the gate's ports run the same properties on every test. |
 | The gate's sustained rate with uniform traffic is 0.997 events a cycle, not one (`risk_rate_uniform`). | The specification holds an event for one cycle when the event issued before it names the same instrument, and random traffic over 1,024 instruments meets that case about once in a few hundred events. |
