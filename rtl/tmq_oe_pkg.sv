@@ -523,12 +523,27 @@ package tmq_oe_pkg;
   } removal_t;
 
   // What a session can send now, send queue to transmit
+  // head_bytes is the length of the first firm message, 0 while a removed entry is at the head
   typedef struct packed {
     logic [SENDQ_BYTES_W-1:0] firm_bytes;
+    logic [MSG_LEN_W-1:0]     head_bytes;
     logic                     speculative;
     logic [MSG_LEN_W-1:0]     speculative_bytes;
     logic                     abort_request;
   } sendq_status_t;
+
+  // Length of the message that a new-data segment of the session would carry first, or 0
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [MSG_LEN_W-1:0] first_message_bytes(sendq_status_t status,
+                                                               logic speculation_enable);
+    // verilator lint_on UNUSEDSIGNAL
+    if (status.firm_bytes != '0) begin
+      return status.head_bytes;
+    end else if (speculation_enable && status.speculative) begin
+      return status.speculative_bytes;
+    end
+    return '0;
+  endfunction
 
   // Batch query, transmit to send queue
   typedef struct packed {

@@ -503,6 +503,8 @@ module tmq_oe_sendq
       firm_bytes[s] = run_bytes_q[s] - base_bytes_q[s];
       tx_status_o[s] = '{
           firm_bytes: (locked[s] || doom_pending[s]) ? '0 : SENDQ_BYTES_W'(firm_bytes[s]),
+          head_bytes: slot_q[s][head_q[s]] == SLOT_QUEUED ?
+              MSG_LEN_W'(message_bytes(last_word_q[s][head_q[s]])) : '0,
           speculative: spec_ok[s],
           speculative_bytes: MSG_LEN_W'(message_bytes(last_word_q[s][walk_index])),
           abort_request: doom_pending[s]

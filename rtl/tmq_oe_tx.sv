@@ -161,9 +161,10 @@ module tmq_oe_tx
       status = tx_status_i[s];
       limit[s] = want_i[s].mss < want_i[s].new_limit ? want_i[s].mss : want_i[s].new_limit;
 
-      // A limit below the longest message may not fit the first one, which would waste a frame
-      firm_ok[s] = status.firm_bytes != '0 &&
-          (status.firm_bytes <= limit[s] || limit[s] >= BATCH_FLOOR);
+      // Offer firm data only when the first firm message surely fits, since a batch without it
+      // would waste a frame. A removed entry at the head hides that message's length.
+      firm_ok[s] = status.firm_bytes != '0 && (status.firm_bytes <= limit[s] ||
+          limit[s] >= BATCH_FLOOR || (status.head_bytes != '0 && 16'(status.head_bytes) <= limit[s]));
       spec_ok[s] = global_cfg_i.speculation_enable && status.speculative &&
           status.firm_bytes == '0 && 16'(status.speculative_bytes) <= limit[s];
 
