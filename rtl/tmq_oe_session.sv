@@ -37,6 +37,7 @@ module tmq_oe_session
     input  logic [SESSIONS-1:0]            protocol_error_i,
 
     input  logic [ SESSIONS-1:0] queue_empty_i,
+    input  sendq_status_t [SESSIONS-1:0] tx_status_i,
     output logic                 heartbeat_valid_o,
     input  logic                 heartbeat_ready_i,
     output logic [SESSION_W-1:0] heartbeat_session_o,
@@ -122,6 +123,7 @@ module tmq_oe_session
         .decode_idle_i      (decode_idle_i[s]),
         .protocol_error_i   (protocol_error_i[s]),
         .queue_empty_i      (queue_empty_i[s]),
+        .tx_status_i        (tx_status_i[s]),
         .heartbeat_request_o(heartbeat_request[s]),
         .heartbeat_taken_i  (heartbeat_taken[s]),
         .orders_off_o       (orders_off_o[s]),

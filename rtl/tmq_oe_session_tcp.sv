@@ -42,8 +42,12 @@ module tmq_oe_session_tcp
     input  logic             decode_idle_i,
     input  logic             protocol_error_i,
 
-    input  logic queue_empty_i,
-    output logic heartbeat_request_o,
+    input  logic          queue_empty_i,
+    // Only the first message's length matters here
+    // verilator lint_off UNUSEDSIGNAL
+    input  sendq_status_t tx_status_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic          heartbeat_request_o,
     input  logic heartbeat_taken_i,
     output logic orders_off_o,
     output logic loss_o,
@@ -271,6 +275,8 @@ module tmq_oe_session_tcp
   logic                           delayed_stop;
   logic                           delayed_running;
   logic                           delayed_expire;
+  logic           [MSG_LEN_W-1:0] first_bytes;
+  logic                           window_short_q;
   logic                           peer_closed;
   logic                           probe_answered;
   logic                           persist_enable;
@@ -291,7 +297,11 @@ module tmq_oe_session_tcp
   logic                           open_kind_sequenced;
 
   assign nxt_at_end = snd_nxt_q == data_end_q;
-  assign peer_closed = peer_window_q < WINDOW_W'(WORD_BYTES);
+  assign first_bytes = first_message_bytes(tx_status_i, global_cfg_i.speculation_enable);
+
+  // The window is closed while it holds no whole word, or while nothing is outstanding and it
+  // cannot take the first waiting message. In the second case no ACK is due to open it.
+  assign peer_closed = peer_window_q < WINDOW_W'(WORD_BYTES) || window_short_q;
   assign probe_answered = sending(state_q) && peer_closed && answered_q;
   assign segment_kind_data = start_i.kind == SEGMENT_DATA || start_i.kind == SEGMENT_HEARTBEAT;
   assign open_kind_data = open_kind_q == SEGMENT_DATA || open_kind_q == SEGMENT_HEARTBEAT;
@@ -408,7 +418,7 @@ module tmq_oe_session_tcp
     delayed_stop      = 1'b0;
     heartbeat_restart = 1'b0;
 
-    // Timer expiries. While the peer's window holds no whole word, an expiry also owes a probe,
+    // Timer expiries. While the peer's window is closed, an expiry also owes a probe,
     // and an expiry after an answer from the peer is not a retry, so a peer that keeps
     // answering the probes keeps the session open.
     if (resend_expire) begin
@@ -450,6 +460,9 @@ module tmq_oe_session_tcp
     end
     if (heartbeat_expire) begin
       heartbeat_d = 1'b1;
+    end
+    if (!peer_closed) begin
+      probe_owed_d = 1'b0;
     end
 
     // Segment start: every segment but a SYN or an RST carries rcv_nxt
@@ -574,9 +587,6 @@ module tmq_oe_session_tcp
       peer_window_d = rx_window;
       wl1_d         = rx_seq;
       wl2_d         = rx_ack;
-      if (rx_window >= WINDOW_W'(WORD_BYTES)) begin
-        probe_owed_d = 1'b0;
-      end
     end
     if (rx_window_take || rx_advance) begin
       answered_d = 1'b1;
@@ -824,6 +834,7 @@ module tmq_oe_session_tcp
       retransmissions_q <= '0;
       settle_q          <= '0;
       data_waits_q      <= 1'b0;
+      window_short_q    <= 1'b0;
       open_q            <= 1'b0;
       open_kind_q       <= SEGMENT_RST;
       open_end_q        <= '0;
@@ -885,6 +896,8 @@ module tmq_oe_session_tcp
       data_waits_q <= (!queue_empty_i && new_data_state(
           state_q
       ) && !fin_sent_q) || (!nxt_at_end && snd_nxt_q != snd_max_q);
+      window_short_q <= new_data_state(state_q) && !fin_sent_q && snd_una_q == snd_max_q &&
+          first_bytes != '0 && new_limit < 16'(first_bytes);
       open_q <= open_d;
       pending_q <= pending_d;
       end_q <= end_d;

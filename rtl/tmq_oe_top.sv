@@ -437,6 +437,7 @@ module tmq_oe_top
       .decode_idle_i      (decode_idle),
       .protocol_error_i   (protocol_error),
       .queue_empty_i      (queue_empty),
+      .tx_status_i        (tx_status),
       .heartbeat_valid_o  (heartbeat_valid),
       .heartbeat_ready_i  (heartbeat_ready),
       .heartbeat_session_o(heartbeat_session),

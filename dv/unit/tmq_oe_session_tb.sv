@@ -80,6 +80,7 @@ module tmq_oe_session_tb;
   logic [SESSIONS-1:0] decode_idle;
   logic [SESSIONS-1:0] protocol_error;
   logic [SESSIONS-1:0] queue_empty;
+  sendq_status_t [SESSIONS-1:0] tx_status;
   logic heartbeat_valid;
   logic heartbeat_ready;
   session_t heartbeat_session;
@@ -134,6 +135,7 @@ module tmq_oe_session_tb;
       .decode_idle_i      (decode_idle),
       .protocol_error_i   (protocol_error),
       .queue_empty_i      (queue_empty),
+      .tx_status_i        (tx_status),
       .heartbeat_valid_o  (heartbeat_valid),
       .heartbeat_ready_i  (heartbeat_ready),
       .heartbeat_session_o(heartbeat_session),
@@ -259,6 +261,7 @@ module tmq_oe_session_tb;
     protocol_error = '0;
     decode_idle = '0;
     queue_empty = '1;
+    tx_status = '0;
     heartbeat_ready = 1'b1;
     global_cfg = '0;
     global_cfg.tick_divider = TICK_W'(DIVIDER);

@@ -24,6 +24,7 @@ module tmq_oe_session_formal
     input logic             decode_idle_in,
     input logic             protocol_error_in,
     input logic             queue_empty_in,
+    input sendq_status_t    tx_status_in,
     input logic             heartbeat_ready_in,
     input logic             flush_done_in,
     input logic             sweep_busy_in
@@ -151,6 +152,7 @@ module tmq_oe_session_formal
       .decode_idle_i    (decode_idle_in),
       .protocol_error_i (protocol_error_in),
       .queue_empty_i    (queue_empty_in),
+      .tx_status_i      (tx_status_in),
       .heartbeat_ready_i(heartbeat_ready_in),
       .flush_done_i     (flush_done_in),
       .sweep_busy_i     (sweep_busy_in),
