@@ -2943,8 +2943,9 @@ for a batch with a byte limit, and takes the payload words of the batch one a cy
      - One-cycle pulse per session when its flush has ended
    * - ``tx_status_o``
      - out
-     - Per session: firm bytes from the first unsent message, speculation offered with the
-       message's length, and ``abort_request``
+     - Per session: firm bytes from the first unsent message, the length of the message at
+       the head (``head_bytes``, 0 while a removed entry is there), speculation offered with the
+       message's length, and ``abort_request``. The session unit takes it too.
    * - ``tx_query_i``
      - in
      - Batch query (``sendq_query_t``): session, byte limit, and whether it is speculative
@@ -3277,9 +3278,10 @@ current TTL.
      - ``snd_una`` - 1
      - ACK
 
-New data uses the limit min(``mss``, ``new_limit``). A firm batch is offered when the firm bytes
-fit the limit or the limit is at least 64 bytes, since a smaller limit might not hold the first
-message. Otherwise, with speculation enabled and no firm bytes, the message that the send queue
+New data uses the limit min(``mss``, ``new_limit``). A firm batch is offered when its first
+message surely fits the limit: the message at the head fits, all firm bytes fit, or the limit is
+at least 64 bytes. A removed entry at the head hides the first message's length until the send
+queue frees it. Otherwise, with speculation enabled and no firm bytes, the message that the send queue
 offers for speculation is offered alone when its length fits the limit. The query leaves in the
 cycle after the choice. An answer with no bytes, which a verdict or a flush between the choice
 and the query can cause, still sends the frame as a pure ACK, and the start report then names
@@ -3545,7 +3547,7 @@ cycle T shows in the wants from T + 1.
      - ESTABLISHED or CLOSE_WAIT, no FIN sent, snd_nxt = snd_max, no move back pending and
        ``new_limit`` of at least 8
    * - ``probe``
-     - A persist expiry, or a retransmission expiry, with the peer's window still below 8 bytes
+     - A persist expiry, or a retransmission expiry, with the peer's window still closed
 
 ``new_limit`` is the smaller of the peer's window and ``tx_ring_bytes``, less the bytes from
 snd_una to the end of data. While a new-data segment is open, its length counts as sent, so the
@@ -3575,8 +3577,8 @@ N ticks, and a load of 0 expires at the first tick. Each session has four timers
      - Loaded by kept payload if not running, stopped by the start of any segment that carries
        an ACK
    * - Persist
-     - Runs while the session may send, the peer's window is below 8 bytes and data waits, and
-       reloads after each expiry
+     - Runs while the session may send, the peer's window is closed and data waits, and reloads
+       after each expiry
    * - Heartbeat
      - Runs in ESTABLISHED before CLOSE with HEARTBEAT_IDLE above 0, and reloads at the
        commit of every segment with payload and after each expiry
@@ -3584,11 +3586,19 @@ N ticks, and a load of 0 expires at the first tick. Each session has four timers
 HEARTBEAT_IDLE 0 turns heartbeats off. An expiry of the retransmission timer in the cycle of an
 advancing ACK still moves snd_nxt back, which only resends bytes once more.
 
+The peer's window is closed (``peer_closed``) while it is below 8 bytes, or while nothing is
+outstanding and ``new_limit`` is below the first message that new data would carry
+(``first_message_bytes`` of the send queue's status, registered as ``window_short_q``). With
+nothing outstanding no ACK is due that could open the window, so only a probe can learn of a
+lost window update. ``window_short_q`` follows a new window three cycles late, and a probe
+owed in those cycles can still go, which costs one extra probe. An owed probe is dropped in any cycle
+the window is not closed.
+
 A flag of each session (``answered_q``) is set by every segment whose window the session takes
 or whose ACK advances snd_una, and cleared by every expiry of the retransmission timer. An
-expiry that finds the peer's window below 8 bytes also owes a probe, and when it also finds the
-flag set it clears the retry count and skips the retry limit. While the window stays closed,
-the count therefore grows only over expiries with no answer between them.
+expiry that finds the peer's window closed also owes a probe, and when it also finds the flag
+set it clears the retry count and skips the retry limit. While the window stays closed, the
+count therefore grows only over expiries with no answer between them.
 
 Session end
 ^^^^^^^^^^^

@@ -4007,9 +4007,10 @@ An ACK that takes snd_una past snd_nxt pulls snd_nxt up to snd_una rounded down 
 snd_una rounded down to its word, snd_nxt and snd_max never fall out of that order. A FIN that
 must be sent again goes on the last resent data segment when it fits in it, and it is sent alone
 only once snd_nxt has reached its sequence number, so it never goes ahead of data still to be
-resent. A window that holds no whole word is probed like a window of 0, and while the peer
-answers the probes the session stays open however long the window stays closed, as RFC 9293
-(section 3.8.6.1) requires (`Timers`_).
+resent. A window that holds no whole word, or that cannot take the first waiting message while
+nothing is outstanding, is probed like a window of 0, and while the peer answers the probes the
+session stays open however long the window stays closed, as RFC 9293 (section 3.8.6.1) requires
+(`Timers`_).
 
 Order-entry sessions
 ~~~~~~~~~~~~~~~~~~~~
@@ -4166,8 +4167,8 @@ that advances snd_una, and RTO_MAX at each doubling.
        every expiry up to RTO_MAX, and is reset to RTO_INITIAL when an ACK advances snd_una. At
        an expiry snd_nxt moves back (`Retransmission`_). The expiry after RETRY_LIMIT expiries
        in a row aborts the session with an RST and loses it (last error RETRIES). While the
-       peer's window holds no whole word (less than 8 bytes), the timer runs and doubles in the
-       same way and every expiry also owes a probe. An expiry in that state with an answer of
+       peer's window is closed (see Persist), the timer runs and doubles in the same way and
+       every expiry also owes a probe. An expiry in that state with an answer of
        the peer since the previous expiry (a segment whose window the session took, or whose
        ACK advanced snd_una) sets the retry count to 0 instead of counting, and never aborts
        the session.
@@ -4178,10 +4179,13 @@ that advances snd_una, and RTO_MAX at each doubling.
      - Started by kept payload. At expiry a pure ACK is owed unless a segment has carried the
        acknowledgment already. With DELAYED_ACK 0 the ACK is owed at once.
    * - Persist
-     - Runs while the peer's window holds no whole word (less than 8 bytes) and data waits (a
-       queued message, or snd_nxt below the end of the data). Every PERSIST ticks a probe is
-       sent: a segment with no payload and sequence number snd_una - 1, which the peer answers
-       with an ACK of its window. A window of 8 bytes or more stops it.
+     - Runs while the peer's window is closed and data waits (a queued message, or snd_nxt
+       below the end of the data). The window is closed while it holds no whole word (less
+       than 8 bytes), and also while nothing is outstanding (snd_una equals snd_max) and it is
+       smaller than the first message that new data would carry (the first firm message, or
+       with speculation on the speculative message that would go). Every PERSIST ticks a probe
+       is sent: a segment with no payload and sequence number snd_una - 1, which the peer
+       answers with an ACK of its window. A window that is no longer closed stops it.
    * - Heartbeat
      - In ESTABLISHED, restarted by every segment that carries data. At expiry a HEARTBEAT
        message is queued as a firm message (HEARTBEATS_OUT).

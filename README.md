@@ -375,7 +375,6 @@ and each names the make target that measured it.
 | The order-entry engine is not laid out, its routed netlists are not proved equivalent, no gate-level run was made of it, and it is not released. | Its specification, RTL, tests, proofs, mutants and coverage are in place; layout, equivalence, the gate-level run and the release are the next steps. |
 | Before repair, synthesis of the order-entry engine reports -0.8 ps on a path in the orders unit's pipeline, from its stage 1 register to the stage 2 forwarding flag (`make synth-oe`). | The layout estimate meets the clock at 1,471 ps. The block is not laid out yet, so the path is left for its layout. |
 | The reset from a block's synchronizer to its units' `rst_ni` ports is timed in no layout. Each unit layout times its own reset tree from that port, for recovery and removal at both corners. | No block is laid out as a whole, and synthesis leaves reset nets unbuffered. The stretch in the top is given the port budget of 347.8 ps (`syn/README.rst`). |
-| An order-entry session probes the peer's window only while it holds no whole word. A window of a word or more that is still smaller than the first queued message starts no probe, so if the peer's window update is lost those messages wait until the peer sends again. | The interface specification ties persist to a window that holds no whole word. |
 | An order-entry session whose peer's window is closed with no data outstanding is never ended for unanswered probes. | Retries are counted only at retransmission expiries, which need data outstanding. |
 | No order-entry test drives an exchange's own CANCELED that crosses the commit of the side's CANCEL within a few cycles, or one that arrives after the CANCEL's reject verdict but before its removal reaches the order table. | The reference model decides whether a CANCEL was sent at its frame's end, so such a race can be judged differently by the model and the block. |
 | The order-entry testbench counts a window update (cover bin `window_update`) against the MSS register, not the session's MSS. | The cover module reads the register, while the rule of the interface specification names the session's MSS, which a peer's smaller MSS option lowers. |
