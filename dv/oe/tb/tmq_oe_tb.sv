@@ -952,6 +952,7 @@ module tmq_oe_tb;
   `include "tmq_oe_tests_findings.svh"
   `include "tmq_oe_tests_stream.svh"
   `include "tmq_oe_tests_answers.svh"
+  `include "tmq_oe_tests_window.svh"
 
   `undef OE_TEST
 
