@@ -379,7 +379,7 @@ and each names the make target that measured it.
 | No order-entry test drives an exchange's own CANCELED that crosses the commit of the side's CANCEL within a few cycles, or one that arrives after the CANCEL's reject verdict but before its removal reaches the order table. | The reference model decides whether a CANCEL was sent at its frame's end, so such a race can be judged differently by the model and the block. |
 | The order-entry testbench counts a window update (cover bin `window_update`) against the MSS register, not the session's MSS. | The cover module reads the register, while the rule of the interface specification names the session's MSS, which a peer's smaller MSS option lowers. |
 | The order-entry answer proof shows at most one answer per request, bounded at depth 12 at one instrument, and not that every request is answered. | The solver's time grows about fourfold a step past step 10. The top-level tests check that every request gets exactly one answer. |
-| Mutant row 120 of the order-entry engine (the send queue's removal pick defaulting to another session) survives its test without a closed proof, and is listed in `dv/mutants/known_survivors.txt`. | It changes the removal event only while the event is not valid, which the orders unit never reads. An eqy run proves 4,200 of 4,202 partitions equal, and the two left are the event's session bits. |
+| Mutant row 120 of the order-entry engine (the send queue's removal pick defaulting to another session) survives its test without a closed proof, and is listed in `dv/mutants/known_survivors.txt`. | It changes the removal event only while the event is not valid, which the orders unit never reads. An eqy run proves 4,232 of 4,234 partitions equal, and the two left are the event's session bits. |
 | Rows 109 and 124 of the order-entry engine are proved equivalent at four sessions only. | The specification allows fewer sessions, where both faults are real, and no test runs a build of fewer than four sessions. |
 | A CANCEL that follows a rejected CANCEL of the same side is rejected IN_FLIGHT until the first one's removal has passed the order table, and so is any request of a side while eight such removals are outstanding. | Both cancels name the same live order, so the first removal would otherwise clear the second cancel's flight. The interface specification states the exception. |
 | The order-entry messages model is cut down to finish within five minutes: no timeouts while segments are in flight, one loss a run, no duplication by the network, no ABORT or exchange RST at any time, segments of one word, no orders after the connection opens, no reconnection, and no liveness check. A liveness violation that a smaller variant reported after a FIN lost in FIN_WAIT_1 was not analysed. | The full model passed 28 million states at five minutes without finishing. The transmit model does check liveness. |
