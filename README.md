@@ -378,6 +378,7 @@ and each names the make target that measured it.
 | An order-entry session whose peer's window is closed with no data outstanding is never ended for unanswered probes. | Retries are counted only at retransmission expiries, which need data outstanding. |
 | No order-entry test drives an exchange's own CANCELED that crosses the commit of the side's CANCEL within a few cycles, or one that arrives after the CANCEL's reject verdict but before its removal reaches the order table. | The reference model decides whether a CANCEL was sent at its frame's end, so such a race can be judged differently by the model and the block. |
 | The order-entry testbench counts a window update (cover bin `window_update`) against the MSS register, not the session's MSS. | The cover module reads the register, while the rule of the interface specification names the session's MSS, which a peer's smaller MSS option lowers. |
+| The order-entry exchange model checks new data against the largest window edge it has ever offered, so it would not catch new data sent past a window that has since shrunk. | The specification sends new data only within the window last taken from the peer. The window tests (`oe_window_below_message_update_lost` and the three beside it) check that bound themselves, and no other test does. |
 | The order-entry answer proof shows at most one answer per request, bounded at depth 12 at one instrument, and not that every request is answered. | The solver's time grows about fourfold a step past step 10. The top-level tests check that every request gets exactly one answer. |
 | Mutant row 120 of the order-entry engine (the send queue's removal pick defaulting to another session) survives its test without a closed proof, and is listed in `dv/mutants/known_survivors.txt`. | It changes the removal event only while the event is not valid, which the orders unit never reads. An eqy run proves 4,232 of 4,234 partitions equal, and the two left are the event's session bits. |
 | Rows 109 and 124 of the order-entry engine are proved equivalent at four sessions only. | The specification allows fewer sessions, where both faults are real, and no test runs a build of fewer than four sessions. |
