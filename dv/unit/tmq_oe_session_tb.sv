@@ -1482,6 +1482,248 @@ module tmq_oe_session_tb;
     end_case();
   endtask
 
+  // Build a send queue summary
+  function automatic sendq_status_t queue_status(input int unsigned firm, input int unsigned head,
+                                                 input bit speculative,
+                                                 input int unsigned speculative_bytes);
+    sendq_status_t queued;
+    queued = '0;
+    queued.firm_bytes = SENDQ_BYTES_W'(firm);
+    queued.head_bytes = MSG_LEN_W'(head);
+    queued.speculative = speculative;
+    queued.speculative_bytes = MSG_LEN_W'(speculative_bytes);
+    return queued;
+  endfunction
+
+  // Closed window by the rules
+  function automatic bit expected_closed(input int s);
+    int unsigned first;
+    first = 0;
+    if (tx_status[s].firm_bytes != '0) begin
+      first = int'(tx_status[s].head_bytes);
+    end else if (global_cfg.speculation_enable && tx_status[s].speculative) begin
+      first = int'(tx_status[s].speculative_bytes);
+    end
+    return status[s].peer_window < 16'd8 ||
+        (status[s].snd_una == status[s].snd_max && first != 0 && expected_new_limit(s) < first);
+  endfunction
+
+  // Wait as wait_want does and fail on any probe wanted meanwhile
+  task automatic wait_want_no_probe(input int s, input want_e what, input int unsigned limit,
+                                    input string label, output int waited);
+    bit probed;
+    probed = 1'b0;
+    waited = -1;
+    for (int unsigned i = 0; i <= limit; i++) begin
+      if (want[s].probe && !probed) begin
+        probed = 1'b1;
+        expect_that(1'b0, $sformatf("%s: probe wanted", label));
+      end
+      if (what != WANT_PROBE && wanted(s, what)) begin
+        waited = int'(i);
+        break;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  // Serve the owed probe
+  task automatic serve_probe(input int s, input string label);
+    start_segment(s, SEGMENT_PROBE, want[s].snd_una - 1, 0, FLAG_ACK);
+    expect_that(!want[s].probe, $sformatf("%s: probe still wanted after its start", label));
+    idle(7);
+    end_segment(s, 1'b1);
+    expect_that(!want[s].probe, $sformatf("%s: probe wanted again after its end", label));
+  endtask
+
+  // Probe a window of a word or more that is short of the first firm message
+  task automatic check_short_window(input int s, input logic [15:0] window, input string label);
+    seq_t   una;
+    int     waited;
+    int     gap;
+    longint last_probe;
+    una = status[s].snd_una;
+    peer_ack(s, una, window);
+    tx_status[s] = queue_status(48, 24, 1'b0, 0);
+    queue_empty[s] = 1'b0;
+    expect_that(status[s].peer_window == window && expected_closed(s), $sformatf(
+                "%s: the model does not see the window closed", label));
+    expect_want_between(s, WANT_PROBE, ticks(PERSIST - 1) - 8, ticks(PERSIST) + TIMER_SLACK,
+                        $sformatf("%s: first probe", label));
+    last_probe = cycle;
+    for (int probe = 1; probe <= 3; probe++) begin
+      expect_that(want[s].snd_una == una, $sformatf("%s: probe %0d not at snd_una - 1", label,
+                                                    probe));
+      expect_that(want[s].data && int'(want[s].new_limit) == expected_new_limit(s), $sformatf(
+                  "%s: data %b with limit %0d, expected wanted with %0d", label, want[s].data,
+                  want[s].new_limit, expected_new_limit(s)));
+      serve_probe(s, $sformatf("%s: probe %0d", label, probe));
+      expect_want_within(s, WANT_PROBE, ticks(PERSIST) + TIMER_SLACK, $sformatf(
+                         "%s: probe %0d", label, probe + 1));
+      gap = int'(cycle - last_probe);
+      expect_that(gap >= int'(ticks(PERSIST)) - int'(DIVIDER) &&
+                  gap <= int'(ticks(PERSIST)) + int'(DIVIDER), $sformatf(
+                  "%s: probe %0d after %0d cycles, expected %0d", label, probe + 1, gap,
+                  ticks(PERSIST)));
+      last_probe = cycle;
+    end
+
+    // Let the first message fit for a while
+    tx_status[s] = queue_status(48, 8, 1'b0, 0);
+    idle(4);
+    expect_that(!expected_closed(s) && !want[s].probe, $sformatf(
+                "%s: probe wanted while the first message fits", label));
+    tx_status[s] = queue_status(48, 24, 1'b0, 0);
+    expect_want_between(s, WANT_PROBE, ticks(PERSIST - 1) - 8, ticks(PERSIST) + TIMER_SLACK,
+                        $sformatf("%s: probe after the first message grew", label));
+
+    // Open the window with a probe owed
+    peer_ack(s, una, 16'd4096);
+    expect_that(!expected_closed(s) && !want[s].probe, $sformatf(
+                "%s: probe wanted after the window update", label));
+    expect_that(want[s].data && int'(want[s].new_limit) == expected_new_limit(s), $sformatf(
+                "%s: data %b with limit %0d after the update, expected wanted with %0d", label,
+                want[s].data, want[s].new_limit, expected_new_limit(s)));
+    wait_want(s, WANT_PROBE, 2 * ticks(PERSIST) + TIMER_SLACK, waited);
+    expect_that(waited < 0, $sformatf("%s: probe into the open window", label));
+
+    // Close the window again
+    receive_segment(s, FLAG_ACK, status[s].rcv_nxt, una, window, 0, 0, 1'b1, 0);
+    expect_want_between(s, WANT_PROBE, ticks(PERSIST - 1) - 8, ticks(PERSIST) + TIMER_SLACK,
+                        $sformatf("%s: probe after closing again", label));
+  endtask
+
+  task automatic case_short_window_16();
+    begin_case("short_window_16");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    check_short_window(0, 16'd16, "window 16");
+    end_case();
+  endtask
+
+  task automatic case_short_window_8();
+    begin_case("short_window_8");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    check_short_window(0, 16'd8, "window 8");
+    end_case();
+  endtask
+
+  // Probe for a speculative first message only with speculation on
+  task automatic case_short_window_speculative();
+    seq_t una;
+    int   waited;
+    begin_case("short_window_speculative");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    una = status[0].snd_una;
+    peer_ack(0, una, 16'd16);
+
+    // Queue one message waiting for its verdict, speculation off
+    tx_status[0] = queue_status(0, 24, 1'b1, 24);
+    queue_empty[0] = 1'b0;
+    expect_that(!expected_closed(0), "model: window open with speculation off");
+    wait_want(0, WANT_PROBE, 2 * ticks(PERSIST) + TIMER_SLACK, waited);
+    expect_that(waited < 0, "speculation off: probe for a message that cannot go");
+    expect_that(want[0].data && want[0].new_limit == 16'd16, "speculation off: data wanted");
+
+    // Turn speculation on
+    global_cfg.speculation_enable = 1'b1;
+    expect_that(expected_closed(0), "model: window closed with speculation on");
+    expect_want_between(0, WANT_PROBE, ticks(PERSIST - 1) - 8, ticks(PERSIST) + TIMER_SLACK,
+                        "speculation on: first probe");
+    expect_that(want[0].data && want[0].new_limit == 16'd16, "speculation on: data wanted");
+    serve_probe(0, "speculation on");
+    expect_want_within(0, WANT_PROBE, ticks(PERSIST) + TIMER_SLACK, "speculation on: second probe");
+
+    // Turn speculation off with a probe owed
+    global_cfg.speculation_enable = 1'b0;
+    idle(4);
+    expect_that(!want[0].probe, "speculation off: owed probe kept");
+    wait_want(0, WANT_PROBE, 2 * ticks(PERSIST) + TIMER_SLACK, waited);
+    expect_that(waited < 0, "speculation off again: probe");
+
+    // Turn speculation on again
+    global_cfg.speculation_enable = 1'b1;
+    expect_want_between(0, WANT_PROBE, ticks(PERSIST - 1) - 8, ticks(PERSIST) + TIMER_SLACK,
+                        "speculation on again: first probe");
+    serve_probe(0, "speculation on again");
+
+    // Shorten the speculative message to the window
+    tx_status[0] = queue_status(0, 16, 1'b1, 16);
+    wait_want(0, WANT_PROBE, 2 * ticks(PERSIST) + TIMER_SLACK, waited);
+    expect_that(waited < 0, "speculative message of 16 fits a window of 16");
+    end_case();
+  endtask
+
+  // Time out data outstanding with a usable window below the first message
+  task automatic case_short_window_outstanding();
+    int     waited;
+    int     gap;
+    seq_t   una;
+    longint first_timeout;
+    bit     extra;
+    begin_case("short_window_outstanding");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    una = status[0].snd_una;
+    peer_ack(0, una, 16'd24);
+    send_data(0, 16);
+    tx_status[0] = queue_status(48, 24, 1'b0, 0);
+    queue_empty[0] = 1'b0;
+    expect_that(expected_new_limit(0) == 8 && !expected_closed(0),
+                "model: usable window 8 with data outstanding counts as open");
+    wait_want_no_probe(0, WANT_RETRANSMIT, ticks(RTO_INITIAL) + TIMER_SLACK, "first timeout",
+                       waited);
+    expect_that(waited >= int'(ticks(RTO_INITIAL - 1)) - 8, $sformatf(
+                "first timeout after %0d cycles", waited));
+    first_timeout = cycle;
+    expect_that(status[0].snd_nxt == una && want[0].retransmit_limit == 16'd16, $sformatf(
+                "first timeout: snd_nxt %08h, retransmit limit %0d", status[0].snd_nxt,
+                want[0].retransmit_limit));
+    resend(0, 16);
+
+    // Answer each resend with a new window, which would reset the retries if the window
+    // counted as closed
+    peer_ack(0, una, 16'd32);
+    wait_want_no_probe(0, WANT_RETRANSMIT, ticks(2 * RTO_INITIAL) + TIMER_SLACK, "second timeout",
+                       waited);
+    gap = int'(cycle - first_timeout);
+    expect_that(waited >= 0 && gap >= int'(ticks(2 * RTO_INITIAL)) - int'(DIVIDER) &&
+                gap <= int'(ticks(2 * RTO_INITIAL)) + int'(DIVIDER), $sformatf(
+                "second timeout %0d cycles after the first, expected %0d", gap,
+                ticks(2 * RTO_INITIAL)));
+    resend(0, 16);
+    peer_ack(0, una, 16'd24);
+    extra = 1'b0;
+    for (int i = 0; i < int'(ticks(4 * RTO_INITIAL)) + int'(TIMER_SLACK); i++) begin
+      if (status[0].state == TCP_CLOSED) begin
+        break;
+      end
+      if ((want[0].retransmit || want[0].probe) && !extra) begin
+        extra = 1'b1;
+        expect_that(1'b0, "resend or probe past the retry limit");
+      end
+      @(negedge clk);
+    end
+    expect_that(want[0].rst && want[0].rst_seq == una + 16, "RST at snd_nxt past the retry limit");
+    expect_session_end(0, ERROR_RETRIES, "retry limit with a short window");
+    end_case();
+  endtask
+
+  // Open a window exactly as long as the first message
+  task automatic case_window_fits_head();
+    int waited;
+    begin_case("window_fits_head");
+    open_session(0, PEER_WINDOW, 1'b1, 16'd1460);
+    peer_ack(0, status[0].snd_una, 16'd24);
+    tx_status[0] = queue_status(48, 24, 1'b0, 0);
+    queue_empty[0] = 1'b0;
+    expect_that(!expected_closed(0), "model: window of 24 closed for a message of 24");
+    wait_want(0, WANT_PROBE, 2 * ticks(PERSIST) + TIMER_SLACK, waited);
+    expect_that(waited < 0, "probe into a window that takes the first message");
+    expect_that(want[0].data && want[0].new_limit == 16'd24, $sformatf(
+                "data %b with limit %0d, expected wanted with 24", want[0].data,
+                want[0].new_limit));
+    end_case();
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -1521,6 +1763,11 @@ module tmq_oe_session_tb;
     case_protocol_error();
     case_tick_stopped();
     case_reset_mid_traffic();
+    case_short_window_16();
+    case_short_window_8();
+    case_short_window_speculative();
+    case_short_window_outstanding();
+    case_window_fits_head();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("session unit test failed");
