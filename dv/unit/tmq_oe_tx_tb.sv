@@ -184,6 +184,9 @@ module tmq_oe_tx_tb;
   bit broadcast_valid;
   bit broadcast_pass;
   int unsigned broadcast_id;
+  bit head_removed[SESSIONS];
+  int unsigned query_count;
+  int unsigned query_limit;
 
   // Transmit ring model
   logic [WORD_W-1:0] ring[SESSIONS][RING_WORDS];
@@ -462,6 +465,9 @@ module tmq_oe_tx_tb;
         if (queue[s].size() != 0) begin
           status.speculative_bytes = MSG_LEN_W'(queue[s][0].bytes.size());
         end
+      end
+      if (queue[s].size() != 0 && !head_removed[s]) begin
+        status.head_bytes = MSG_LEN_W'(queue[s][0].bytes.size());
       end
       tx_status[s] = status;
     end
@@ -803,6 +809,8 @@ module tmq_oe_tx_tb;
       fail($sformatf("query limit %0d, expected %0d", tx_query.limit, limit_history[0][s]));
     end
 
+    query_count++;
+    query_limit = int'(tx_query.limit);
     answer_valid = 1;
     answer_entries = SENDQ_ENTRIES_W'(count);
     answer_bytes = SENDQ_BYTES_W'(bytes);
@@ -1095,6 +1103,7 @@ module tmq_oe_tx_tb;
       fin_sent[s] = 0;
       stream[s].delete();
       queue[s].delete();
+      head_removed[s] = 0;
     end
   endtask
 
@@ -1214,6 +1223,85 @@ module tmq_oe_tx_tb;
     else $display("tx: %s, first beat %0d cycles after the offer", name, waited - 1);
   endtask
 
+  // Build a software message of the given length
+  function automatic bytes_t software_message(int unsigned length);
+    bytes_t data;
+    data.push_back(8'(length));
+    data.push_back(8'(length >> 8));
+    data.push_back(SOFTWARE_TYPE);
+    for (int i = 3; i < length; i++) data.push_back(8'($urandom));
+    return data;
+  endfunction
+
+  // Queue a firm message, a NEW at its own length and a software message at any other
+  task automatic queue_firm(session_t s, int unsigned length);
+    message_t message;
+    message.kind = length == LEN_NEW ? KIND_NEW : KIND_SOFTWARE;
+    message.bytes = length == LEN_NEW ? make_message(KIND_NEW) : software_message(length);
+    message.verdict = VERDICT_PASS;
+    message.id = next_id++;
+    message.marked = 0;
+    message.no_spec = 0;
+    queue[s].push_back(message);
+  endtask
+
+  // Step until a data frame has ended, or the cycles run out
+  task automatic wait_data_frame(int unsigned cycles, output bit sent);
+    int unsigned frames;
+    frames = count_data;
+    sent   = 0;
+    for (int i = 0; i < cycles && !sent; i++) begin
+      step();
+      sent = count_data != frames;
+    end
+  endtask
+
+  // Step the given cycles with no batch query and no data frame
+  task automatic expect_no_data(string label, int unsigned cycles, inout int unsigned checks);
+    int unsigned queries;
+    int unsigned frames;
+    queries = query_count;
+    frames  = count_data;
+    repeat (cycles) step();
+    if (query_count != queries || count_data != frames || in_frame || starts.size() != 0) begin
+      fail($sformatf(
+           "%s: %0d queries and %0d data frames offered",
+           label,
+           query_count - queries,
+           count_data - frames
+           ));
+    end else begin
+      checks++;
+      $display("tx: %s, no data offered in %0d cycles", label, cycles);
+    end
+  endtask
+
+  // Expect a data frame of the given bytes, asked for with the given limit
+  task automatic expect_data(string label, session_t s, int unsigned bytes, int unsigned limit,
+                             inout int unsigned checks);
+    bit sent;
+    logic [31:0] first;
+    first = snd_max[s];
+    wait_data_frame(40, sent);
+    if (!sent || query_session != s || query_spec || query_limit != limit ||
+        snd_max[s] - first != bytes) begin
+      fail($sformatf(
+           "%s: sent %b on session %0d, limit %0d, %0d bytes, expected %0d, %0d, %0d bytes",
+           label,
+           sent,
+           query_session,
+           query_limit,
+           snd_max[s] - first,
+           s,
+           limit,
+           bytes
+           ));
+    end else begin
+      checks++;
+      $display("tx: %s, %0d bytes asked with limit %0d", label, bytes, limit);
+    end
+  endtask
+
   int unsigned gaps_before;
   int unsigned spec_commits_before;
   int unsigned spec_rejects_before;
@@ -1221,6 +1309,7 @@ module tmq_oe_tx_tb;
   int unsigned data_before;
   int unsigned retransmits_before;
   int unsigned kind_before[8];
+  int unsigned head_checks;
 
   initial begin
     errors = 0;
@@ -1229,6 +1318,8 @@ module tmq_oe_tx_tb;
     failed = 0;
     cycle = 0;
     next_id = 0;
+    query_count = 0;
+    query_limit = 0;
     ring_read_q = '0;
     foreach (expect_count[c]) expect_count[c] = 0;
     foreach (seen_count[c]) seen_count[c] = 0;
@@ -1323,6 +1414,45 @@ module tmq_oe_tx_tb;
       repeat (20) step();
     end
     end_phase("latency", count_spec_commits == 1);
+
+    // Send firm data into a window that takes the first message but not every firm byte
+    errors_before = errors;
+    $display("tx: phase head fits");
+    setup_sessions(40, 64);
+    session_cfg[1].mss = 16'd512;
+    mss[1] = 512;
+    verdicts_on = 0;
+    global_cfg.speculation_enable = 0;
+    ready_percent = 100;
+    ack_percent = 0;
+    head_checks = 0;
+    repeat (4) step();
+    queue_firm(1, LEN_NEW);
+    queue_firm(1, LEN_NEW);
+    expect_data("window 40, firm 48, head 24", 1, 24, 40, head_checks);
+    expect_no_data("window 40 with 24 outstanding", 60, head_checks);
+    snd_una[1] = snd_max[1];
+    expect_data("second message once acknowledged", 1, 24, 40, head_checks);
+    snd_una[1] = snd_max[1];
+
+    // Hide the first message behind a removed entry
+    head_removed[1] = 1;
+    queue_firm(1, LEN_NEW);
+    queue_firm(1, LEN_NEW);
+    expect_no_data("window 40, firm 48, removed entry at the head", 60, head_checks);
+    head_removed[1] = 0;
+    expect_data("head 24 after the removed entry left", 1, 24, 40, head_checks);
+    snd_una[1] = snd_max[1];
+    expect_data("last message", 1, 24, 40, head_checks);
+    snd_una[1] = snd_max[1];
+
+    // Queue a first message longer than the window
+    queue_firm(1, 48);
+    queue_firm(1, LEN_NEW);
+    expect_no_data("window 40, firm 72, head 48", 60, head_checks);
+    peer_window[1] = 65535;
+    expect_data("window opened", 1, 72, min_int(mss[1], RING_BYTES), head_checks);
+    end_phase("head fits", head_checks == 8);
 
     // Firm batches from every session under random back-pressure
     setup_sessions(65535);
