@@ -151,6 +151,8 @@ module tmq_oe_sendq_tb;
   longint cycle;
   longint last_change[SESSIONS];
   longint doom_rejected[SESSIONS];
+  longint rejected_cycle[SESSIONS];
+  int unsigned rejected_bytes[SESSIONS][$];
   int unsigned next_count;
   logic [7:0] next_vseq;
 
@@ -218,6 +220,8 @@ module tmq_oe_sendq_tb;
   int unsigned count_words;
   int unsigned count_maximal;
   int unsigned count_full;
+  int unsigned count_head_removed;
+  int unsigned count_head_short;
 
   function automatic bit chance(int unsigned percent);
     return $urandom_range(99) < percent;
@@ -389,6 +393,13 @@ module tmq_oe_sendq_tb;
         fail("software message removed with none queued");
       end
       sw_expect_dropped = 1;
+    end
+    if (message.verdict == VERDICT_REJECT) begin
+      if (rejected_cycle[session] != cycle) begin
+        rejected_bytes[session].delete();
+        rejected_cycle[session] = cycle;
+      end
+      rejected_bytes[session].push_back(message.bytes.size());
     end
     queue[session].delete(index);
     last_change[session] = cycle;
@@ -803,6 +814,46 @@ module tmq_oe_sendq_tb;
     tx_wait = $urandom_range(2);
   endtask
 
+  // Check the head message length
+  task automatic check_head(int unsigned s);
+    int unsigned head;
+    int unsigned first;
+    head  = int'(tx_status[s].head_bytes);
+    first = queue[s].size() != 0 ? queue[s][0].bytes.size() : 0;
+
+    // Accept a message rejected in the last cycle, which stays queued until the next edge
+    if (rejected_cycle[s] + 1 == cycle) begin
+      foreach (rejected_bytes[s][i]) begin
+        if (head == int'(rejected_bytes[s][i])) first = head;
+      end
+    end
+    if (head != 0 && head != first) begin
+      fail($sformatf("session %0d head length %0d, first message %0d", s, head, first));
+    end
+    if (settled(s) && !frame_of(s) && !has_doomed(session_t'(s)) && head != first) begin
+      fail($sformatf("session %0d settled with head length %0d, expected %0d", s, head, first));
+    end
+
+    // Check the head against the firm run
+    if (tx_status[s].firm_bytes != '0 && head != 0) begin
+      if (queue[s].size() == 0 || queue[s][0].verdict != VERDICT_PASS || queue[s][0].doomed ||
+          head > int'(tx_status[s].firm_bytes)) begin
+        fail($sformatf(
+             "session %0d head length %0d with %0d firm bytes is no firm message",
+             s,
+             head,
+             tx_status[s].firm_bytes
+             ));
+      end
+      if (int'(tx_status[s].firm_bytes) > head) begin
+        count_head_short++;
+      end
+    end
+    if (head == 0 && queue[s].size() != 0) begin
+      count_head_removed++;
+    end
+  endtask
+
   // Session summaries against the model
   task automatic check_status();
     for (int s = 0; s < SESSIONS; s++) begin
@@ -830,6 +881,7 @@ module tmq_oe_sendq_tb;
                ));
         end
       end
+      check_head(s);
       if (tx_status[s].speculative) begin
         if (queue[s].size() == 0 || queue[s][0].verdict != VERDICT_WAIT || queue[s][0].no_spec ||
             queue[s][0].doomed) begin
@@ -1023,6 +1075,8 @@ module tmq_oe_sendq_tb;
       reopen_at[s] = -1;
       last_change[s] = 0;
       doom_rejected[s] = -1;
+      rejected_cycle[s] = -1;
+      rejected_bytes[s].delete();
     end
     removals.delete();
     verdicts_due.delete();
@@ -1093,6 +1147,8 @@ module tmq_oe_sendq_tb;
     count_words = 0;
     count_maximal = 0;
     count_full = 0;
+    count_head_removed = 0;
+    count_head_short = 0;
     stimulus_on = 1;
     for (int i = 0; i < cycles; i++) begin
       step();
@@ -1104,6 +1160,9 @@ module tmq_oe_sendq_tb;
         count_spec_rejects, count_known_at_query);
     $display("sendq: %s: %0d removal events, %0d flushes, %0d software, %0d heartbeats, %0d words",
              name, count_removals, count_flushes, count_software, count_heartbeats, count_words);
+    $display(
+        "sendq: %s: %0d cycles with more firm bytes than the head message, %0d with a removed head",
+        name, count_head_short, count_head_removed);
     $display("sendq: %s: %0d maximal answers, %0d cycles with a queue full, %0d errors", name,
              count_maximal, count_full, errors - errors_before);
   endtask
@@ -1159,7 +1218,9 @@ module tmq_oe_sendq_tb;
     software_on = 1;
     heartbeats_on = 1;
     run_phase("verdicts", 4000);
-    end_phase("verdicts", count_removals > 50 && count_commits > 50);
+    end_phase("verdicts",
+              count_removals > 50 && count_commits > 50 && count_head_short > 100 &&
+              count_head_removed > 10);
 
     // Speculation with slow verdicts, so many arrive late
     push_percent = 15;
