@@ -3498,7 +3498,10 @@ the kept bytes, the reply RST's acknowledgment number, the ACK rounded down to i
 committed count and the free ring). The apply stage only selects between those results and the
 table of the specification. A segment end, a command or a protocol error of the session in the apply
 cycle holds the summary for one cycle. Summaries must come at least four cycles apart, which
-back-to-back minimum frames always are.
+back-to-back minimum frames always are. A commit between the compare and the apply moves
+snd_max past the compared value, so an ACK that then equals the old snd_max stops neither the
+retransmission timer nor counts as the FIN's acknowledgment, and the timer reloads for the
+segment just committed.
 
 The session takes the ACK and window of a payload segment that starts beyond rcv_nxt inside the
 advertised window, although the receive unit marks it not acceptable, and owes an ACK for it.

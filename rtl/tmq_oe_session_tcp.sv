@@ -247,6 +247,8 @@ module tmq_oe_session_tcp
   seq_t                           rx_ack_word;
   logic                           rx_pull;
   logic                           rx_all_acked;
+  logic                           max_moved_q;
+  logic                           max_moved_d;
   logic                           rx_duplicate;
   logic                           rx_window_take;
   logic                           rx_receive;
@@ -401,6 +403,7 @@ module tmq_oe_session_tcp
     ip_id_d           = ip_id_q;
     retransmissions_d = retransmissions_q;
     open_d            = open_q;
+    max_moved_d       = max_moved_q && !summary_valid_i;
     pending_d         = pending_q;
     end_d             = end_q;
     flushed_d         = flushed_q || flush_done_i;
@@ -497,12 +500,14 @@ module tmq_oe_session_tcp
           snd_nxt_d = open_end_q;
         end
         if (open_kind_data) begin
-          data_end_d = open_end_q;
-          snd_max_d  = open_end_q;
+          data_end_d  = open_end_q;
+          snd_max_d   = open_end_q;
+          max_moved_d = 1'b1;
         end
         if (open_fin_q && !fin_sent_q) begin
-          fin_sent_d = 1'b1;
-          snd_max_d  = open_end_q;
+          fin_sent_d  = 1'b1;
+          snd_max_d   = open_end_q;
+          max_moved_d = 1'b1;
           if (state_q == TCP_ESTABLISHED) begin
             state_d     = TCP_FIN_WAIT_1;
             orders_on_d = 1'b0;
@@ -568,8 +573,10 @@ module tmq_oe_session_tcp
       if (rx_pull) begin
         snd_nxt_d = rx_ack_word;
       end
-      resend_stop  = rx_all_acked;
-      resend_load  = !rx_all_acked;
+      // The receive unit compared the ACK with snd_max before the apply, and a commit since
+      // then leaves the new segment or FIN outstanding, so the timer must keep running
+      resend_stop  = rx_all_acked && !max_moved_q;
+      resend_load  = !(rx_all_acked && !max_moved_q);
       resend_value = global_cfg_i.rto_initial;
     end
     if (rx_duplicate) begin
@@ -836,6 +843,7 @@ module tmq_oe_session_tcp
       data_waits_q      <= 1'b0;
       window_short_q    <= 1'b0;
       open_q            <= 1'b0;
+      max_moved_q       <= 1'b0;
       open_kind_q       <= SEGMENT_RST;
       open_end_q        <= '0;
       open_follow_q     <= 1'b0;
@@ -899,6 +907,7 @@ module tmq_oe_session_tcp
       window_short_q <= new_data_state(state_q) && !fin_sent_q && snd_una_q == snd_max_q &&
           first_bytes != '0 && new_limit < 16'(first_bytes);
       open_q <= open_d;
+      max_moved_q <= max_moved_d;
       pending_q <= pending_d;
       end_q <= end_d;
       flushed_q <= flushed_d;
