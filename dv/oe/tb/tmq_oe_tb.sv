@@ -953,6 +953,7 @@ module tmq_oe_tb;
   `include "tmq_oe_tests_stream.svh"
   `include "tmq_oe_tests_answers.svh"
   `include "tmq_oe_tests_window.svh"
+  `include "tmq_oe_tests_resend.svh"
 
   `undef OE_TEST
 
