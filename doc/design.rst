@@ -3499,7 +3499,7 @@ committed count and the free ring). The apply stage only selects between those r
 table of the specification. A segment end, a command or a protocol error of the session in the apply
 cycle holds the summary for one cycle. Summaries must come at least four cycles apart, which
 back-to-back minimum frames always are. A commit between the compare and the apply moves
-snd_max past the compared value, so an ACK that then equals the old snd_max stops neither the
+snd_max past the compared value, so an ACK that then equals the old snd_max neither stops the
 retransmission timer nor counts as the FIN's acknowledgment, and the timer reloads for the
 segment just committed.
 

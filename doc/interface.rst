@@ -3431,7 +3431,8 @@ parameter ``CFG``. The request, ack, fill and verdict structs are the type param
      - TCP sessions, numbered from 0. At most 4.
    * - ``tx_ring_bytes``
      - 4,096
-     - Transmit ring of each session, a power of two and a multiple of 8
+     - Transmit ring of each session, a power of two of at least 64 bytes, so that it holds
+       the longest message
    * - ``rx_ring_bytes``
      - 4,096
      - Receive ring of each session, a power of two and a multiple of 8, at most 65,535 + 1

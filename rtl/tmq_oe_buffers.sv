@@ -64,10 +64,10 @@ module tmq_oe_buffers
   if (SESSIONS < 1 || SESSIONS > MAX_SESSIONS) begin : g_sessions_check
     $error("tmq_oe_buffers: sessions must be within 1 to 4");
   end
-  if (TX_RING_WORDS < 2 || (1 << TX_RING_W) != TX_RING_WORDS ||
+  if (TX_RING_WORDS < MSG_MAX_WORDS || (1 << TX_RING_W) != TX_RING_WORDS ||
       TX_RING_WORDS * 8 != CFG.tx_ring_bytes)
   begin : g_tx_ring_check
-    $error("tmq_oe_buffers: tx_ring_bytes must be a power of two of at least 16");
+    $error("tmq_oe_buffers: tx_ring_bytes must be a power of two of at least 64");
   end
   if (RX_RING_WORDS < 2 * RX_BANKS || (1 << RX_RING_W) != RX_RING_WORDS ||
       RX_RING_WORDS * 8 != CFG.rx_ring_bytes)
