@@ -1724,6 +1724,190 @@ module tmq_oe_session_tb;
     end_case();
   endtask
 
+  // End the open segment with a commit, and give the summary of a pure ACK lead cycles ahead of
+  // that end (a lead of -1 is the cycle after it)
+  task automatic end_with_ack(input int s, input int unsigned span, input int lead, input seq_t ack,
+                              input logic [15:0] window, output longint commit_cycle);
+    for (int i = 0; i <= int'(span) + 1; i++) begin
+      summary = '0;
+      segment_end = '0;
+      if (i == int'(span) - lead) begin
+        summary.valid = 1'b1;
+        summary.session = session_t'(s);
+        summary.flags = FLAG_ACK;
+        summary.seq = status[s].rcv_nxt;
+        summary.ack = ack;
+        summary.window = window;
+        summary.acceptable = 1'b1;
+      end
+      if (i == int'(span)) begin
+        segment_end.valid = 1'b1;
+        segment_end.session = session_t'(s);
+        segment_end.commit = 1'b1;
+      end
+      @(negedge clk);
+      if (i == int'(span)) begin
+        commit_cycle = cycle;
+      end
+    end
+    summary = '0;
+    segment_end = '0;
+  endtask
+
+  // Three expiries in a row would end the session past the retry limit, so a timer left
+  // running with nothing outstanding shows as an RST
+  task automatic expect_timer_stopped(input int s, input tcp_state_e state, input string label);
+    seq_t next;
+    next = status[s].snd_nxt;
+    for (int i = 0; i < int'(ticks(RTO_INITIAL + 2 * RTO_INITIAL + 4 * RTO_INITIAL)) +
+         int'(TIMER_SLACK); i++) begin
+      if (status[s].state != state || want[s].rst || want[s].retransmit || want[s].fin ||
+          status[s].snd_nxt != next) begin
+        expect_that(1'b0, $sformatf(
+                    "%s: timer ran with nothing outstanding (state %s, snd_nxt %08h, rst %b)",
+                    label, status[s].state.name(), status[s].snd_nxt, want[s].rst));
+        return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  // Wait for the timeout's move back, counted from the commit that the timer must cover
+  task automatic expect_move_back(input int s, input seq_t target, input longint commit_cycle,
+                                  input string label);
+    longint elapsed;
+    longint limit;
+    limit = longint'(ticks(RTO_INITIAL)) + longint'(TIMER_SLACK);
+    while (status[s].snd_nxt != target && cycle - commit_cycle <= limit) begin
+      @(negedge clk);
+    end
+    elapsed = cycle - commit_cycle;
+    expect_that(status[s].snd_nxt == target, $sformatf(
+                "%s: no timeout within %0d cycles of the commit, snd_nxt %08h, expected %08h",
+                label, limit, status[s].snd_nxt, target));
+    expect_that(status[s].snd_nxt != target || elapsed >= longint'(ticks(RTO_INITIAL - 1)),
+                $sformatf("%s: timeout %0d cycles after the commit, expected at least %0d",
+                          label, elapsed, ticks(RTO_INITIAL - 1)));
+  endtask
+
+  // Segment A outstanding, then B (new data, or the FIN after CLOSE) committed with the ACK of
+  // all of A lead cycles ahead of B's end, or applied before B starts
+  task automatic check_ack_meets_commit(input int s, input bit fin, input int lead,
+                                        input bit early);
+    logic [15:0] window;
+    seq_t        a_end;
+    seq_t        b_end;
+    longint      commit_cycle;
+    string       label;
+    tcp_state_e  sent_state;
+
+    if (early) begin
+      label = "ACK before the start";
+    end else if (lead == 0) begin
+      label = "ACK in the cycle of the commit";
+    end else if (lead < 0) begin
+      label = "ACK a cycle after the commit";
+    end else begin
+      label = $sformatf("ACK %0d cycle%s ahead of the commit", lead, lead > 1 ? "s" : "");
+    end
+    label = $sformatf("%s, %s", fin ? "FIN" : "data", label);
+    $display("  %s", label);
+    reset_unit();
+
+    // Open the session and commit A
+    window = s == 0 ? PEER_WINDOW : 16'd600;
+    open_session(s, window, s == 0, s == 0 ? 16'd1460 : 16'd0);
+    send_data(s, 16);
+    a_end = status[s].snd_max;
+
+    // Acknowledge A with nothing else committed
+    if (early) begin
+      peer_ack(s, a_end, window);
+      expect_that(status[s].snd_una == a_end, $sformatf("%s: A not acknowledged", label));
+      expect_timer_stopped(s, TCP_ESTABLISHED, $sformatf("%s, A acknowledged", label));
+    end
+
+    // Start B
+    if (fin) begin
+      issue(s, COMMAND_CLOSE);
+      expect_want_within(s, WANT_FIN, 4, label);
+      expect_that(want[s].snd_nxt == a_end, $sformatf("%s: FIN at %08h, expected %08h", label,
+                                                      want[s].snd_nxt, a_end));
+      start_segment(s, SEGMENT_FIN, a_end, 0, FLAG_FIN | FLAG_ACK);
+      b_end = a_end + 1;
+      sent_state = TCP_FIN_WAIT_1;
+    end else begin
+      expect_want_within(s, WANT_DATA, 8, label);
+      start_segment(s, SEGMENT_DATA, a_end, 8, FLAG_ACK);
+      b_end = a_end + 8;
+      sent_state = TCP_ESTABLISHED;
+    end
+
+    // End B with the ACK around its commit
+    if (early) begin
+      idle(fin ? 7 : 8);
+      end_segment(s, 1'b1);
+      commit_cycle = cycle;
+    end else begin
+      end_with_ack(s, fin ? 7 : 8, lead, a_end, window, commit_cycle);
+    end
+    idle(2);
+    expect_that(status[s].snd_una == a_end && status[s].snd_max == b_end &&
+                status[s].snd_nxt == b_end, $sformatf(
+                "%s: snd_una %08h, snd_nxt %08h, snd_max %08h, expected %08h, %08h, %08h",
+                label, status[s].snd_una, status[s].snd_nxt, status[s].snd_max, a_end, b_end,
+                b_end));
+    expect_that(status[s].state == sent_state, $sformatf("%s: state %s, expected %s", label,
+                                                         status[s].state.name(),
+                                                         sent_state.name()));
+
+    // Time out B and send it again
+    expect_move_back(s, a_end, commit_cycle, label);
+    if (fin) begin
+      expect_want_within(s, WANT_FIN, 4, $sformatf("%s: FIN again", label));
+      expect_that(want[s].snd_nxt == a_end && !want[s].retransmit, $sformatf(
+                  "%s: FIN again at %08h with retransmit %b, expected alone at %08h", label,
+                  want[s].snd_nxt, want[s].retransmit, a_end));
+      expect_that(status[s].state == TCP_FIN_WAIT_1, $sformatf(
+                  "%s: state %s at the timeout", label, status[s].state.name()));
+      send_segment(s, SEGMENT_FIN, a_end, 0, FLAG_FIN | FLAG_ACK, 1'b1);
+    end else begin
+      expect_want_within(s, WANT_RETRANSMIT, 12, $sformatf("%s: resend", label));
+      expect_that(want[s].retransmit_limit == 16'd8, $sformatf(
+                  "%s: retransmit limit %0d, expected 8", label, want[s].retransmit_limit));
+      send_segment(s, SEGMENT_RETRANSMIT, a_end, 8, FLAG_ACK, 1'b1);
+    end
+    idle(3);
+    expect_that(status[s].snd_nxt == b_end && status[s].state == sent_state, $sformatf(
+                "%s: after the resend snd_nxt %08h in %s", label, status[s].snd_nxt,
+                status[s].state.name()));
+
+    // Acknowledge B
+    peer_ack(s, b_end, window);
+    if (fin) begin
+      expect_state_within(s, TCP_FIN_WAIT_2, 3, $sformatf("%s: FIN acknowledged", label));
+    end else begin
+      expect_that(status[s].snd_una == b_end, $sformatf("%s: B not acknowledged", label));
+      expect_timer_stopped(s, TCP_ESTABLISHED, $sformatf("%s, B acknowledged", label));
+    end
+    expect_that(foreign_steps == 0, $sformatf(
+                "%s: a counter other than DUPLICATE_ACKS and RX_BYTES stepped", label));
+  endtask
+
+  // An ACK of every earlier byte meets the commit of the next data segment or of the FIN
+  task automatic case_ack_meets_commit();
+    begin_case("ack_meets_commit");
+
+    // Send data on session 0, across its sequence wrap, and the FIN on session 1
+    for (int s = 0; s < 2; s++) begin
+      check_ack_meets_commit(s, s == 1, 0, 1'b1);
+      for (int lead = 2; lead >= -1; lead--) begin
+        check_ack_meets_commit(s, s == 1, lead, 1'b0);
+      end
+    end
+    end_case();
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -1768,6 +1952,7 @@ module tmq_oe_session_tb;
     case_short_window_speculative();
     case_short_window_outstanding();
     case_window_fits_head();
+    case_ack_meets_commit();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("session unit test failed");
