@@ -3023,7 +3023,8 @@ Verification
 The unit testbench (``tmq_oe_sendq_tb``, run by ``make unit``) drives the unit at the default
 sizes with a behavioural transmit side that queries with random limits, takes the words under
 random back-pressure, and commits or aborts. A reference model written from the rules above
-checks every answer, word, last flag and checksum sum, the firm bytes and speculation offers,
+checks every answer, word, last flag and checksum sum, the firm bytes, the head message's
+length and speculation offers,
 the unknown-verdict flag of each speculative frame, every removal event with its answer and
 the verdict it was offered with, the unsent-cancel lookup in every cycle, the flush pulses, and
 the software message's end. Once a session has been quiet for ``3 x queue_depth + 16`` cycles, answers must be the
@@ -3453,8 +3454,10 @@ priority of RST, SYN and pure ACK at the choice, and the handshake rules of the 
 phases are: directed segments in priority order, latency on an idle link, firm batches under
 back-pressure, a saturated link with every gap checked, speculation with passes, rejects and
 late verdicts, resends from the ring, a FIN carried on the last resent segment with a staged
-sum that needs both carries, orders-off flushes, all of these at once, and reset in mid-traffic
-with an offer in the first cycle after it. The unit passes the lint targets and the elaboration
+sum that needs both carries, orders-off flushes, all of these at once, reset in mid-traffic
+with an offer in the first cycle after it, and firm data offered by the length of the first
+message (a window of 40 bytes with a 24-byte head and 48 firm bytes, a removed entry at the
+head, and a head longer than the window). The unit passes the lint targets and the elaboration
 check on its own. It has not been synthesized or timed.
 
 Order-entry sessions
@@ -3692,8 +3695,12 @@ stopped tick, and reset in mid-traffic with a CONNECT right after it. Each count
 rule of the protocol models has a case of its own: a third duplicate ACK meeting a frame on the
 wire, an ACK past snd_nxt during a resend, an ACK ending mid-word, a resend bounded by the
 window, acceptance of segments beyond rcv_nxt, a receive ring smaller than the MSS, the
-FIN_WAIT_2 timeout and a commit after ORDERS_OFF. All 35 cases pass in the simulator and in
-Verilator with assertions on. The unit passes both lint tools and the elaboration check for
+FIN_WAIT_2 timeout and a commit after ORDERS_OFF. Further cases drive windows of 16 and 8
+bytes that cannot take a 24-byte first message with nothing outstanding, the same with a
+speculative first message, a small usable window with data outstanding (no probe), a window
+that just takes the first message, and an ACK of all earlier bytes applied around the next
+segment's or the FIN's commit. All 41 cases pass in the simulator. The first 35 also pass in
+Verilator with assertions on, and the six newer ones were not run there. The unit passes both lint tools and the elaboration check for
 latches, loops and undriven nets on its own. Synthesized alone with four sessions at the slow
 corner with the project's constraints, it has 27,857 cells, 5,221 of them registers, and a
 worst setup slack of +530 ps against the 1,739 ps clock before layout. Its worst paths run from
