@@ -343,8 +343,8 @@ and each names the make target that measured it.
 | Transmit | back-to-back new-data frames with at most one idle cycle, full MSS segments when messages wait | one idle cycle at most between new-data frames, 28 waiting NEWs in one segment (`oe_review_o7`) | `make test` |
 | Receive | one beat a cycle, back-to-back minimum frames, nothing dropped | 300 back-to-back minimum frames taken at one beat a cycle with none dropped, in the receive unit's bench (`tmq_oe_rx_tb`); no top-level test measures it | `make test` |
 | Acks, fills and committed messages against the reference and exchange models | exact | every ack and fill per side, and every message each session committed, in 88 top-level runs (directed, TCP, the design review's cases O1 to O11, the protocol models' two cases, random on fixed seeds with network faults) and in the chain of engine, gate and this block (`tmq_oe_chain_tb`) | `make test` |
-| Clock at the slow corner | 575 MHz (1,739 ps) | 1,471 ps by the layout estimate, worst path before repair -0.8 ps (known issues) | `make synth-oe` |
-| Cells and area | | 204,801 cells (40,399 registers), 48,360 um2 with the RAM macros | `make synth-oe` |
+| Clock at the slow corner | 575 MHz (1,739 ps) | 1,369 ps by the layout estimate, worst slack before repair +24.5 ps | `make synth-oe` |
+| Cells and area | | 209,098 cells (40,407 registers), 48,858 um2 with the RAM macros | `make synth-oe` |
 | Line and branch coverage of the RTL | 90%, and the test plan's cover points | lines 3,117 of 3,207 (97.2%), branches 1,063 of 1,113 (95.5%), with five exclusions, each with its reason in `lint/verilator.vlt`; the 60 bins of the test plan's cover points each hit | `make coverage` |
 | Mutants caught | 30 of 30, at most two waived | 30 rows over seven units (the rings drew none), 15 control and 15 data: 25 killed, 4 proved equivalent, none waived, and row 120 surviving without a closed proof (known issues) | `make mutants` |
 | Formal proofs | one answer per request, one request in flight per side, snd_max moves only at a commit and by its length, no overflow | all seven pass: at most one answer per request (bounded, depth 12), one request in flight per side (bounded, depth 22), snd_max (depth 24), report FIFO (depth 24), send queues (depth 14), transmit ring (depth 24), software receive FIFO (unbounded). Each property also runs as concurrent assertions in every top-level test. | `make formal` |
@@ -373,7 +373,6 @@ and each names the make target that measured it.
 | The port checker of the gate's testbench stops checking the exposure of a side whose source sends a second request before the first is answered, until a cancel or a reset clears the side. | The checker keeps a small shadow of each side and cannot tell which of two waiting requests a reject answers. The reference model checks every such case exactly. |
 | While a refusal of the gate lasts (a long limit or the kill), the quote engine requotes the refused side about every 30 cycles (`tmq_risk_chain_tb`). | This is the engine's specified behaviour. It adds message load between the engine and the gate, not at order entry. |
 | The order-entry engine is not laid out, its routed netlists are not proved equivalent, no gate-level run was made of it, and it is not released. | Its specification, RTL, tests, proofs, mutants and coverage are in place; layout, equivalence, the gate-level run and the release are the next steps. |
-| Before repair, synthesis of the order-entry engine reports -0.8 ps on a path in the orders unit's pipeline, from its stage 1 register to the stage 2 forwarding flag (`make synth-oe`). | The layout estimate meets the clock at 1,471 ps. The block is not laid out yet, so the path is left for its layout. |
 | The reset from a block's synchronizer to its units' `rst_ni` ports is timed in no layout. Each unit layout times its own reset tree from that port, for recovery and removal at both corners. | No block is laid out as a whole, and synthesis leaves reset nets unbuffered. The stretch in the top is given the port budget of 347.8 ps (`syn/README.rst`). |
 | An order-entry session whose peer's window is closed with no data outstanding is never ended for unanswered probes. | Retries are counted only at retransmission expiries, which need data outstanding. |
 | No order-entry test drives an exchange's own CANCELED that crosses the commit of the side's CANCEL within a few cycles, or one that arrives after the CANCEL's reject verdict but before its removal reaches the order table. | The reference model decides whether a CANCEL was sent at its frame's end, so such a race can be judged differently by the model and the block. |
