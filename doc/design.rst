@@ -3048,12 +3048,16 @@ enabled, and each model has an explicit rule for its final state.
 
 The messages model (``tmq_oe_messages.m``) holds the block's TCP client and the exchange's TCP
 as two end points over a network bag, with one session. The client connects, retries its SYN,
-sends speculative and firm new data, commits or aborts at the last beat, resends go-back-N from
-snd_una, sends zero-length persist probes at snd_una - 1, owes window updates, closes with a FIN
-from either side, and ends with an RST at its retry limit or its FIN_WAIT_2 timer. A timeout of
-the client with its window closed and an answer of the exchange since the previous timeout is
-not a retry. The exchange is a standard TCP server with go-back-N, a one-word window that its
-application closes and reopens, and standard one-word probes. Every segment that a state does
+sends speculative and firm new data of whole messages, commits or aborts at the last beat,
+resends go-back-N from snd_una, sends zero-length persist probes at snd_una - 1, owes window
+updates, closes with a FIN from either side, and ends with an RST at its retry limit or its
+FIN_WAIT_2 timer. Its messages are one word and two words long, in that order. The client counts
+the exchange's window as closed while it holds no whole word, or while nothing is outstanding
+and the window is smaller than the first message that would go (the first firm message, or the
+speculative one). Probes go while the window is closed and data waits. A timeout of the client
+with its window closed and an answer of the exchange since the previous timeout is not a retry.
+The exchange is a standard TCP server with go-back-N, a two-word receive buffer that its
+application empties in one read, and standard one-word probes. Every segment that a state does
 not expect is either given the block's standard handling (an ACK for an unacceptable segment, a
 SYN on a synchronized session or an ACK beyond snd_max, an RST from CLOSED) or is an explicit
 error rule.
@@ -3069,22 +3073,22 @@ error rule.
      - 1
      - 1
    * - Client messages
-     - 2, one word each
-     - 3, one word each
+     - 2, of one and two words
+     - 3, of one, one and two words
    * - Exchange messages
      - 1 word
      - none (ACKs only)
    * - Sequence space
-     - SYN, 2 words and FIN each way, counted in words
-     - 3 words of 2 bytes each, so that an ACK can end mid-word
+     - SYN, 3 words and FIN, counted in words
+     - 4 words of 2 bytes each, so that an ACK can end mid-word
    * - Segment size
-     - 1 word
+     - 2 words
      - 2 words
    * - Network bag
      - 2 segments, any order, 1 loss per run
      - none, the peer's ACKs are inputs
    * - Windows and rings
-     - exchange window 1 word, client receive ring 1 word
+     - exchange window 0 to 2 words, client receive ring 1 word
      - peer window 0 to 4 bytes, transmit ring 2 words
    * - Retries
      - 1 before the RST
@@ -3095,23 +3099,28 @@ and never an aborted one. It checks that the exchange never acknowledges beyond 
 snd_max, that snd_una <= snd_nxt <= snd_max, and that a graceful close on both sides leaves both
 streams delivered whole with every request settled. Every word that either side takes is
 compared with the sender's committed stream, so the client's receive side is checked in the same
-way.
+way. When messages wait with nothing outstanding, nothing in flight and nothing unread at the
+exchange, no ACK can open the window. The model checks that the next message can then go at
+once or that probes can go.
 
-The transmit model (``tmq_oe_transmit.m``) runs one rule per clock cycle. Its inputs are the
-MAC's ready and at most one of a verdict, a request, ORDERS_OFF, a retransmission timeout, a
-persist expiry or an ACK with any number from snd_una up and any window. At each frame boundary
-it applies a pending move back of snd_nxt and picks the segment in the order pure ACK,
-retransmission, new data, probe. A probe is owed by a persist expiry or a timeout while the
-peer's window holds less than a word, and a window of a word or more clears it. A frame then
-goes out beat by beat, two header beats and one beat per word. A retransmission first reads its
-words from the ring into the staging buffer, one a cycle. New-data words are written into the ring as their beats leave. The abort flag is fixed
-when the last beat is first offered, and the commit or abort happens when that beat is taken.
-The model checks that every retransmitted word equals the committed stream at its sequence
-number, and that no unacknowledged ring word is overwritten. It also checks that
-(snd_una rounded down to its word) <= snd_nxt <= snd_max, that a commit advances snd_max by
-exactly the segment's length, and that no flushed or settled message is ever committed.
-From every state it also checks that all committed data can still be acknowledged and that
-every request can still settle.
+The transmit model (``tmq_oe_transmit.m``) runs one rule per clock cycle. Its inputs are the MAC's
+ready and at most one of a verdict, a request, ORDERS_OFF, a retransmission timeout, a persist
+expiry or an ACK with any number from snd_una up and any window. At each frame boundary it applies
+a pending move back of snd_nxt and picks the segment in the order pure ACK, retransmission, new
+data, probe. New data is a firm batch of as many whole messages as fit, or the head message alone
+and speculative while its verdict is unknown. The window counts as closed by the same rule as in
+the messages model. A persist expiry can come while the window is closed and data waits. It owes a
+probe, and so does a timeout with the window closed. An owed probe is dropped as soon as the window
+is no longer closed. A frame then goes out beat by beat, two header beats and one beat per word. A
+retransmission first reads its words from the ring into the staging buffer, one a cycle. New-data
+words are written into the ring as their beats leave. The abort flag is fixed when the last beat is
+first offered, and the commit or abort happens when that beat is taken. The model checks that every
+retransmitted word equals the committed stream at its sequence number, and that no unacknowledged
+ring word is overwritten. It also checks that (snd_una rounded down to its word) <= snd_nxt <=
+snd_max, that a commit advances snd_max by exactly the segment's length, and that no flushed or
+settled message is ever committed. A waiting message with nothing outstanding must go at the next
+frame boundary or keep the persist timer running. From every state it also checks that all
+committed data can still be acknowledged and that every request can still settle.
 
 The two runs of ``make model`` gave these figures, each checker on two threads.
 
@@ -3124,13 +3133,13 @@ The two runs of ``make model`` gave these figures, each checker on two threads.
      - Rules fired
      - Time
    * - ``tmq_oe_messages``
-     - 11,199,467
-     - 52,558,097
-     - 212 s
+     - 3,953,736
+     - 12,540,473
+     - 69 s
    * - ``tmq_oe_transmit``
-     - 589,750
-     - 36,521,838
-     - 127 s
+     - 494,800
+     - 19,925,577
+     - 95 s
 
 Both models passed. The rules decided while writing them belong in the interface
 specification. The transmit model found that the orders-off rule of the design review, applied
@@ -3144,17 +3153,24 @@ model found that a session in FIN_WAIT_2 waits for good when the exchange's RST 
 FIN_WAIT_2 has a timer that ends the session with an RST as lost. Each case is a directed test
 of the block.
 
+Both models fail their waiting-message check when only a window of less than a word counts as
+closed. A one-word window then faces the two-word message with nothing outstanding and no timer
+running. In the messages model the exchange's window update is lost, or an older ACK with the
+one-word window overtakes it.
+
 The messages model had to be cut down to finish within the limit, and these cases are left
 out of it:
 
 - A retransmission timeout while segments are still in flight. Timeouts fire only with the
   network empty, so spurious timeouts are not covered.
 - More than one loss per run, and duplication by the network. Duplicates still come from
-  retransmission.
+  retransmission. A step that sends on its own waits for a free place in the bag, and no segment
+  is dropped for lack of room.
 - The ABORT command and an RST from the exchange at an arbitrary time. RSTs come only from the
   retry limit, the FIN_WAIT_2 timer and a closed end point.
-- Segments of more than one word, and so the trimming of a segment that straddles rcv_nxt or
-  the window's edge.
+- A segment of more than one message. The two messages take three words against a two-word
+  MSS, and batches are checked in the transmit model only.
+- Partial reads by the exchange's application, which empties its receive buffer in one step.
 - Requests arriving after the connection opens, and ORDERS_OFF. Both requests are queued at
   once, and orders-off is checked in the transmit model.
 - The exchange's delayed ACK (it acknowledges at once), and the standard check on which
@@ -3164,7 +3180,7 @@ out of it:
   does not acknowledge the SYN therefore cannot arise, and it is an error rule that never
   fires.
 - Liveness. A check that committed data can always still be acknowledged made the run far
-  longer than the limit, so only deadlock is checked.
+  longer than the limit, so only deadlock and the waiting-message check are made.
 
 The transmit model leaves out the choice of RST, SYN, FIN and heartbeat frames, the retry limit,
 more than one session, and the round robin between sessions. Each 8-byte word is modelled as two

@@ -2,14 +2,16 @@
 
 const
   NUM_MSGS: 2;
+  LONGEST: 2;
+  NUM_WORDS: NUM_MSGS - 1 + LONGEST;
   PEER_MSGS: 1;
-  MSS: 1;
+  MSS: 2;
   BAG: 2;
   RETRY_MAX: 1;
   CLIENT_BUF: 1;
-  PEER_BUF: 1;
+  PEER_BUF: 2;
   LOSSES: 1;
-  SEQ_TOP: NUM_MSGS + 2;
+  SEQ_TOP: NUM_WORDS + 2;
 
 type
   Side: enum { CLIENT, EXCHANGE };
@@ -18,8 +20,9 @@ type
   Seq: 0..SEQ_TOP;
   Window: 0..PEER_BUF;
   Length: 0..MSS;
-  Word: 1..NUM_MSGS;
+  Word: 1..NUM_WORDS;
   MsgId: 1..NUM_MSGS;
+  MsgLength: 1..LONGEST;
   Slot: scalarset(BAG);
   Verdict: enum { UNKNOWN, PASS, REJECT };
   Fate: enum { WAITING, COMMITTED, REMOVED };
@@ -67,9 +70,9 @@ var
   verdict: array [MsgId] of Verdict;
   fate: array [MsgId] of Fate;
   orders_on: boolean;
-  stream: array [1..NUM_MSGS] of MsgId;
-  exchange_got: array [1..NUM_MSGS] of MsgId;
-  received: array [Side] of 0..NUM_MSGS;
+  stream: array [1..NUM_WORDS] of Word;
+  exchange_got: array [1..NUM_WORDS] of Word;
+  received: array [Side] of 0..NUM_WORDS;
   losses: 0..LOSSES;
 
   -- new-data frame of the client on the wire
@@ -77,7 +80,34 @@ var
   wire_spec: boolean;
   wire_flushed: boolean;
   wire_length: Length;
-  wire_msgs: array [0..MSS - 1] of MsgId;
+  wire_words: array [0..MSS - 1] of Word;
+
+-- Client messages: the last one is the long one, and words are numbered in request order
+
+function message_length(id: MsgId): MsgLength;
+begin
+  if id = NUM_MSGS then return LONGEST; else return 1; endif;
+end;
+
+function first_word(id: MsgId): Word;
+begin
+  return id;
+end;
+
+function message_of(word: Word): MsgId;
+begin
+  if word < NUM_MSGS then return word; else return NUM_MSGS; endif;
+end;
+
+function head_waiting(): 0..NUM_MSGS;
+var head: 0..NUM_MSGS;
+begin
+  head := 0;
+  for id: MsgId do
+    if head = 0 & id <= arrived & fate[id] = WAITING then head := id; endif;
+  endfor;
+  return head;
+end;
 
 -- Window helpers
 
@@ -109,6 +139,60 @@ end;
 function may_send_data(state: TcpState): boolean;
 begin
   return state = ESTABLISHED | state = CLOSE_WAIT;
+end;
+
+-- Words of the client's next new-data segment, whole messages only, or 0
+function new_data_words(speculative: boolean): Length;
+var
+  ep: Endpoint;
+  usable: 0..MSS;
+  count: Length;
+  stop: boolean;
+begin
+  ep := end_point[CLIENT];
+  if !may_send_data(ep.state) | wire | ep.fin_sent | ep.snd_nxt != ep.snd_max then return 0; endif;
+  if ep.snd_max - ep.snd_una >= ep.peer_window then return 0; endif;
+  usable := min(ep.snd_una + ep.peer_window - ep.snd_max, MSS);
+  count := 0;
+  stop := false;
+  for id: MsgId do
+    if !stop & id <= arrived & fate[id] = WAITING then
+      if speculative then
+        if verdict[id] = UNKNOWN & message_length(id) <= usable then
+          count := message_length(id);
+        endif;
+        stop := true;
+      elsif verdict[id] = PASS & count + message_length(id) <= usable then
+        count := count + message_length(id);
+      else
+        stop := true;
+      endif;
+    endif;
+  endfor;
+  return count;
+end;
+
+-- Closed window: no whole word, or nothing outstanding and too small for the first message.
+-- The client never splits a message, and with nothing outstanding no ACK is due to open it.
+function closed(side: Side): boolean;
+var
+  ep: Endpoint;
+  head: 0..NUM_MSGS;
+begin
+  ep := end_point[side];
+  if ep.peer_window = 0 then return true; endif;
+  if side = EXCHANGE | !may_send_data(ep.state) | ep.fin_sent | ep.snd_una != ep.snd_max then
+    return false;
+  endif;
+  head := head_waiting();
+  return head != 0 & ep.peer_window < message_length(head);
+end;
+
+function data_waits(side: Side): boolean;
+begin
+  if end_point[side].snd_nxt < end_point[side].snd_max then return true; endif;
+  if side = CLIENT then return head_waiting() != 0; endif;
+  return end_point[side].snd_max < PEER_MSGS + 1 & !end_point[side].fin_sent;
 end;
 
 -- Standard acceptability test on a segment's sequence space
@@ -143,7 +227,13 @@ begin
   if side = CLIENT then return stream[seq]; else return seq; endif;
 end;
 
--- Send a segment, lost when the bag is full
+-- Steps that send on their own wait for a free slot, and a delivery frees the slot for its
+-- answer, so segments are lost only by the loss rule
+function room(): boolean;
+begin
+  return bag_count() < BAG;
+end;
+
 procedure place(segment: Segment);
 var placed: boolean;
 begin
@@ -155,6 +245,7 @@ begin
       placed := true;
     endif;
   endfor;
+  assert placed "segment sent into a full network";
 end;
 
 procedure send(side: Side; syn: boolean; fin: boolean; rst: boolean;
@@ -289,7 +380,8 @@ begin
   if segment.ack_number >= ep.snd_una then
     ep.peer_window := segment.window;
 
-    -- Note an answer that leaves the client's window closed, the only one that clears a retry
+    -- Note an answer that leaves no whole word. A timeout needs data outstanding, so only
+    -- such an answer can close the window for it, and only such an answer clears a retry.
     if side = CLIENT then ep.answered := segment.window = 0; endif;
   endif;
 
@@ -468,7 +560,7 @@ begin
   wire_spec := false;
   wire_flushed := false;
   undefine wire_length;
-  undefine wire_msgs;
+  undefine wire_words;
 end;
 
 -- Network: deliver any segment in flight, or lose one
@@ -509,7 +601,7 @@ ruleset pass: boolean do
 
     -- Remove a rejected message not on the wire
     if !pass & fate[id] = WAITING
-       & !(wire & wire_spec & wire_msgs[0] = id) then
+       & !(wire & wire_spec & message_of(wire_words[0]) = id) then
       fate[id] := REMOVED;
     endif;
   end;
@@ -519,41 +611,25 @@ endruleset;
 
 ruleset speculative: boolean do
   rule "client starts new data"
-    end_point[CLIENT].state = ESTABLISHED | end_point[CLIENT].state = CLOSE_WAIT
+    new_data_words(speculative) > 0
   ==>
   var
-    ep: Endpoint;
-    room: 0..SEQ_TOP;
     count: Length;
-    stop: boolean;
+    index: 0..MSS;
   begin
-    ep := end_point[CLIENT];
-    if wire | ep.fin_sent | ep.snd_nxt != ep.snd_max then return; endif;
-    if ep.snd_max - ep.snd_una >= ep.peer_window then return; endif;
-    room := ep.snd_una + ep.peer_window - ep.snd_max;
-    count := 0;
-    stop := false;
-    undefine wire_msgs;
+    count := new_data_words(speculative);
+    index := 0;
+    undefine wire_words;
     for id: MsgId do
-      if !stop & id <= arrived & fate[id] = WAITING then
-        if speculative then
-          if verdict[id] = UNKNOWN & count = 0 then
-            wire_msgs[0] := id;
-            count := 1;
+      if id <= arrived & fate[id] = WAITING then
+        for part: 0..LONGEST - 1 do
+          if part < message_length(id) & index < count then
+            wire_words[index] := first_word(id) + part;
+            index := index + 1;
           endif;
-          stop := true;
-        elsif verdict[id] = PASS & count < MSS & count < room then
-          wire_msgs[count] := id;
-          count := count + 1;
-        else
-          stop := true;
-        endif;
+        endfor;
       endif;
     endfor;
-    if count = 0 then
-      undefine wire_msgs;
-      return;
-    endif;
     wire := true;
     wire_spec := speculative;
     wire_flushed := false;
@@ -562,7 +638,7 @@ ruleset speculative: boolean do
 endruleset;
 
 rule "client last beat"
-  wire
+  wire & room()
 ==>
 var
   ep: Endpoint;
@@ -572,7 +648,7 @@ begin
   ep := end_point[CLIENT];
   commit := !wire_flushed & ep.state != CLOSED;
   if wire_spec then
-    id := wire_msgs[0];
+    id := message_of(wire_words[0]);
     commit := commit & verdict[id] = PASS;
     if verdict[id] = REJECT then fate[id] := REMOVED; endif;
   endif;
@@ -580,8 +656,8 @@ begin
   if commit then
     for index: 0..MSS - 1 do
       if index < wire_length then
-        stream[ep.snd_max + index] := wire_msgs[index];
-        fate[wire_msgs[index]] := COMMITTED;
+        stream[ep.snd_max + index] := wire_words[index];
+        fate[message_of(wire_words[index])] := COMMITTED;
       endif;
     endfor;
     send(CLIENT, false, false, false, ep.snd_max, wire_length);
@@ -600,13 +676,13 @@ begin
   wire_spec := false;
   wire_flushed := false;
   undefine wire_length;
-  undefine wire_msgs;
+  undefine wire_words;
 end;
 
 -- Exchange new data
 
 rule "exchange sends data"
-  may_send_data(end_point[EXCHANGE].state)
+  room() & may_send_data(end_point[EXCHANGE].state)
   & !end_point[EXCHANGE].fin_sent
   & end_point[EXCHANGE].snd_nxt = end_point[EXCHANGE].snd_max
   & end_point[EXCHANGE].snd_max < PEER_MSGS + 1
@@ -624,7 +700,7 @@ end;
 
 ruleset side: Side do
   rule "retransmit"
-    synchronized(end_point[side].state)
+    room() & synchronized(end_point[side].state)
     & end_point[side].snd_nxt < end_point[side].snd_max
     & !(side = CLIENT & wire)
   ==>
@@ -650,12 +726,10 @@ ruleset side: Side do
     if fin then end_point[side].snd_nxt := ep.snd_max; endif;
   end;
 
+  -- Persist expiry and its probe, while the window is closed and data waits
   rule "probe"
-    synchronized(end_point[side].state) & end_point[side].peer_window = 0
-    & !(side = CLIENT & wire)
-    & (end_point[side].snd_nxt < end_point[side].snd_max
-       | (side = CLIENT & exists id: MsgId do id <= arrived & fate[id] = WAITING endexists)
-       | (side = EXCHANGE & end_point[side].snd_max < PEER_MSGS + 1 & !end_point[side].fin_sent))
+    room() & synchronized(end_point[side].state) & !(side = CLIENT & wire)
+    & closed(side) & data_waits(side)
   ==>
   var ep: Endpoint;
   begin
@@ -674,19 +748,20 @@ ruleset side: Side do
   end;
 
   rule "pure ack"
-    side = CLIENT & end_point[side].ack_owed & end_point[side].state != CLOSED
+    room() & side = CLIENT & end_point[side].ack_owed & end_point[side].state != CLOSED
   ==>
   begin
     send_ack(side);
   end;
 
   rule "read"
-    end_point[side].state != CLOSED & end_point[side].held > 0
+    room() & end_point[side].state != CLOSED & end_point[side].held > 0
   ==>
   var before: Window;
   begin
+    -- Read the whole buffer in one step, which leaves out partial reads of the exchange
     before := receive_window(side);
-    end_point[side].held := end_point[side].held - 1;
+    end_point[side].held := 0;
 
     -- Owe a window update when the window reaches one MSS, or the whole buffer when smaller
     if before < min(MSS, buffer_size(side)) & receive_window(side) >= min(MSS, buffer_size(side)) then
@@ -705,9 +780,9 @@ ruleset side: Side do
   end;
 
   rule "send fin"
-    end_point[side].closing & !end_point[side].fin_sent
+    room() & end_point[side].closing & !end_point[side].fin_sent
     & end_point[side].snd_nxt = end_point[side].snd_max
-    & !(side = CLIENT & (wire | exists id: MsgId do id <= arrived & fate[id] = WAITING endexists))
+    & !(side = CLIENT & (wire | head_waiting() != 0))
     & !(side = EXCHANGE & end_point[side].snd_max < PEER_MSGS + 1)
   ==>
   var ep: Endpoint;
@@ -734,7 +809,7 @@ ruleset side: Side do
   begin
     -- The client's expiry after an answer to its closed window is not a retry
     answered := side = CLIENT & synchronized(end_point[side].state)
-                & end_point[side].peer_window = 0 & end_point[side].answered;
+                & closed(side) & end_point[side].answered;
     end_point[side].answered := false;
     if answered then
       end_point[side].retries := 0;
@@ -756,7 +831,7 @@ ruleset side: Side do
 
   -- Give up on a peer that never sends its FIN, since nothing else would end FIN_WAIT_2
   rule "fin wait 2 timer"
-    end_point[side].state = FIN_WAIT_2
+    room() & end_point[side].state = FIN_WAIT_2
   ==>
   begin
     reset_endpoint(side);
@@ -780,23 +855,23 @@ end;
 
 -- Exchange gets exactly the committed stream, in order, never an aborted message
 invariant "exchange stream is committed stream"
-  forall seq: 1..NUM_MSGS do
+  forall seq: 1..NUM_WORDS do
     seq <= received[EXCHANGE]
     -> (seq < end_point[CLIENT].data_end & exchange_got[seq] = stream[seq]
-        & fate[stream[seq]] = COMMITTED)
+        & fate[message_of(stream[seq])] = COMMITTED)
   endforall;
 
-invariant "committed messages in request order, once each"
-  forall seq: 1..NUM_MSGS do
-    forall later: 1..NUM_MSGS do
+invariant "committed words in request order, once each"
+  forall seq: 1..NUM_WORDS do
+    forall later: 1..NUM_WORDS do
       (seq < later & later < end_point[CLIENT].data_end) -> stream[seq] < stream[later]
     endforall
   endforall;
 
-invariant "no aborted message in the stream"
-  forall id: MsgId do
-    (fate[id] = COMMITTED)
-    = (exists seq: 1..NUM_MSGS do seq < end_point[CLIENT].data_end & stream[seq] = id endexists)
+invariant "committed words are exactly the committed messages, whole"
+  forall word: Word do
+    (fate[message_of(word)] = COMMITTED)
+    = (exists seq: 1..NUM_WORDS do seq < end_point[CLIENT].data_end & stream[seq] = word endexists)
   endforall;
 
 invariant "exchange never acknowledges uncommitted data"
@@ -809,6 +884,15 @@ invariant "client send sequence order"
   end_point[CLIENT].state = CLOSED
   | (end_point[CLIENT].snd_una <= end_point[CLIENT].snd_nxt
      & end_point[CLIENT].snd_nxt <= end_point[CLIENT].snd_max);
+
+-- Waiting orders with nothing outstanding, nothing in flight and nothing unread at the exchange
+-- get no ACK that could open the window, so they must go now or keep the persist timer running
+invariant "waiting orders never depend on the peer"
+  (may_send_data(end_point[CLIENT].state) & !end_point[CLIENT].fin_sent & !wire
+   & end_point[CLIENT].snd_una = end_point[CLIENT].snd_max & head_waiting() != 0
+   & bag_count() = 0
+   & (end_point[EXCHANGE].state = CLOSED | end_point[EXCHANGE].held = 0))
+  -> (new_data_words(false) > 0 | new_data_words(true) > 0 | closed(CLIENT));
 
 invariant "graceful close delivers both streams whole"
   (end_point[CLIENT].state = CLOSED & end_point[EXCHANGE].state = CLOSED

@@ -2,18 +2,22 @@
 
 const
   NUM_MSGS: 3;
+  LONGEST: 2;
+  NUM_WORDS: NUM_MSGS - 1 + LONGEST;
   WORD: 2;
   MSS: 2;
   RING: 2;
   HEADER: 2;
-  WINDOW_MAX: 4;
-  SEQ_TOP: NUM_MSGS * WORD;
+  WINDOW_MAX: LONGEST * WORD;
+  SEQ_TOP: NUM_WORDS * WORD;
   NO_ACK: SEQ_TOP + 1;
 
 type
   Seq: 0..SEQ_TOP;
   MsgId: 1..NUM_MSGS;
-  WordIndex: 0..NUM_MSGS - 1;
+  MsgLength: 1..LONGEST;
+  Label: 1..NUM_WORDS;
+  WordIndex: 0..NUM_WORDS - 1;
   Address: 0..RING - 1;
   Words: 0..MSS;
   Beat: 0..HEADER + MSS;
@@ -40,11 +44,11 @@ var
   rewind: boolean;
   ack_owed: boolean;
   probe_owed: boolean;
-  stream: array [WordIndex] of MsgId;
+  stream: array [WordIndex] of Label;
 
   -- transmit ring
   ring_word: array [Address] of WordIndex;
-  ring_msg: array [Address] of MsgId;
+  ring_label: array [Address] of Label;
 
   -- frame on the wire
   kind: Kind;
@@ -54,9 +58,26 @@ var
   frame_words: Words;
   beat: Beat;
   staged: Words;
-  frame_msgs: array [0..MSS - 1] of MsgId;
+  payload: array [0..MSS - 1] of Label;
   last_offered: boolean;
   last_abort: boolean;
+
+-- Client messages: the last one is the long one, and words are labelled in request order
+
+function message_length(id: MsgId): MsgLength;
+begin
+  if id = NUM_MSGS then return LONGEST; else return 1; endif;
+end;
+
+function first_label(id: MsgId): Label;
+begin
+  return id;
+end;
+
+function message_of(label: Label): MsgId;
+begin
+  if label < NUM_MSGS then return label; else return NUM_MSGS; endif;
+end;
 
 function round_down(seq: Seq): Seq;
 begin
@@ -83,6 +104,52 @@ begin
   return head;
 end;
 
+-- Words of the next new-data segment, whole messages only, or 0. A head message with an
+-- unknown verdict goes alone and speculatively.
+function new_data_words(): Words;
+var
+  head: 0..NUM_MSGS;
+  usable: 0..NUM_WORDS;
+  count: Words;
+  stop: boolean;
+begin
+  head := head_waiting();
+  if snd_nxt != snd_max | head = 0 | snd_una + peer_window < snd_max + WORD then return 0; endif;
+  usable := min((snd_una + peer_window - snd_max) / WORD, (snd_una + RING * WORD - snd_max) / WORD);
+  if usable > MSS then usable := MSS; endif;
+  if verdict[head] = UNKNOWN then
+    if message_length(head) <= usable then return message_length(head); endif;
+    return 0;
+  endif;
+  count := 0;
+  stop := false;
+  for id: MsgId do
+    if !stop & id >= head & id <= arrived & fate[id] = WAITING then
+      if verdict[id] = PASS & count + message_length(id) <= usable then
+        count := count + message_length(id);
+      else
+        stop := true;
+      endif;
+    endif;
+  endfor;
+  return count;
+end;
+
+-- Closed window: no whole word, or nothing outstanding and too small for the first message.
+-- With nothing outstanding no ACK is due to open it.
+function closed(): boolean;
+var head: 0..NUM_MSGS;
+begin
+  if peer_window < WORD then return true; endif;
+  head := head_waiting();
+  return snd_una = snd_max & head != 0 & peer_window < message_length(head) * WORD;
+end;
+
+function persist_runs(): boolean;
+begin
+  return closed() & (snd_nxt < snd_max | head_waiting() != 0);
+end;
+
 procedure end_frame();
 begin
   kind := IDLE;
@@ -94,16 +161,14 @@ begin
   undefine frame_words;
   undefine beat;
   undefine staged;
-  undefine frame_msgs;
+  undefine payload;
 end;
 
 -- Pick the next segment at a frame boundary
 procedure choose_segment();
 var
-  head: 0..NUM_MSGS;
-  room: 0..NUM_MSGS;
   count: Words;
-  stop: boolean;
+  index: Words;
   limit: Seq;
 begin
   -- Apply a pending move back of snd_nxt
@@ -139,47 +204,30 @@ begin
   endif;
 
   -- New data: a firm batch, or the head message alone while its verdict is unknown
-  head := head_waiting();
-  if snd_nxt = snd_max & head != 0 & snd_una + peer_window >= snd_max + WORD
-     & snd_max + WORD <= snd_una + RING * WORD then
-    room := (snd_una + peer_window - snd_max) / WORD;
-    if (snd_una + RING * WORD - snd_max) / WORD < room then
-      room := (snd_una + RING * WORD - snd_max) / WORD;
-    endif;
-    count := 0;
-    stop := false;
-    undefine frame_msgs;
-    if room > 0 then
-      if verdict[head] = UNKNOWN then
-        frame_msgs[0] := head;
-        count := 1;
-        speculative := true;
-      else
-        for id: MsgId do
-          if !stop & id >= head & id <= arrived & fate[id] = WAITING then
-            if verdict[id] = PASS & count < MSS & count < room then
-              frame_msgs[count] := id;
-              count := count + 1;
-            else
-              stop := true;
-            endif;
+  count := new_data_words();
+  if count > 0 then
+    speculative := verdict[head_waiting()] = UNKNOWN;
+    index := 0;
+    undefine payload;
+    for id: MsgId do
+      if id <= arrived & fate[id] = WAITING then
+        for part: 0..LONGEST - 1 do
+          if part < message_length(id) & index < count then
+            payload[index] := first_label(id) + part;
+            index := index + 1;
           endif;
         endfor;
       endif;
-    endif;
-    if count > 0 then
-      kind := NEW_DATA;
-      frame_seq := snd_max;
-      frame_words := count;
-      beat := 0;
-      return;
-    endif;
-    undefine frame_msgs;
-    speculative := false;
+    endfor;
+    kind := NEW_DATA;
+    frame_seq := snd_max;
+    frame_words := count;
+    beat := 0;
+    return;
   endif;
 
-  -- Zero-length probe one below snd_una while the window holds no whole word
-  if probe_owed & peer_window < WORD then
+  -- Zero-length probe one below snd_una while the window is closed
+  if probe_owed & closed() then
     probe_owed := false;
     -- The probe carries snd_una - 1 and no data, so it needs no frame sequence here
     kind := PROBE;
@@ -202,8 +250,8 @@ begin
   switch kind
     case NEW_DATA:
       if last_abort then
-        if speculative & verdict[frame_msgs[0]] = REJECT then
-          fate[frame_msgs[0]] := REMOVED;
+        if speculative & verdict[message_of(payload[0])] = REJECT then
+          fate[message_of(payload[0])] := REMOVED;
         endif;
       else
         old_max := snd_max;
@@ -211,9 +259,11 @@ begin
           if index < frame_words then
             word := (frame_seq / WORD) + index;
             assert isundefined(stream[word]) "commit over a committed word";
-            assert fate[frame_msgs[index]] = WAITING "commit of a flushed or settled message";
-            stream[word] := frame_msgs[index];
-            fate[frame_msgs[index]] := COMMITTED;
+            assert payload[index] != first_label(message_of(payload[index]))
+                   | fate[message_of(payload[index])] = WAITING
+              "commit of a flushed or settled message";
+            stream[word] := payload[index];
+            fate[message_of(payload[index])] := COMMITTED;
           endif;
         endfor;
         snd_max := frame_end;
@@ -245,7 +295,7 @@ begin
   probe_owed := false;
   undefine stream;
   undefine ring_word;
-  undefine ring_msg;
+  undefine ring_label;
   end_frame();
 end;
 
@@ -264,9 +314,9 @@ var
     elsif kind = RETRANSMIT & staged < frame_words then
       word := frame_seq / WORD + staged;
       address := word % RING;
-      assert ring_word[address] = word & ring_msg[address] = stream[word]
+      assert ring_word[address] = word & ring_label[address] = stream[word]
         "staging read a ring word that differs from the committed stream";
-      frame_msgs[staged] := ring_msg[address];
+      payload[staged] := ring_label[address];
       staged := staged + 1;
     else
       last := beat = HEADER + frame_words - 1;
@@ -275,7 +325,7 @@ var
       if last & !last_offered then
         last_offered := true;
         last_abort := kind = NEW_DATA
-          & (flushed | (speculative & verdict[frame_msgs[0]] != PASS));
+          & (flushed | (speculative & verdict[message_of(payload[0])] != PASS));
       endif;
 
       if ready then
@@ -288,9 +338,9 @@ var
                    | ring_word[address] = word
               "overwrote an unacknowledged ring word";
             ring_word[address] := word;
-            ring_msg[address] := frame_msgs[beat - HEADER];
+            ring_label[address] := payload[beat - HEADER];
           else
-            assert frame_msgs[beat - HEADER] = stream[word]
+            assert payload[beat - HEADER] = stream[word]
               "retransmitted word differs from the committed stream";
           endif;
         endif;
@@ -310,7 +360,7 @@ var
         verdict[id] := PASS;
       else
         verdict[id] := REJECT;
-        if fate[id] = WAITING & !(kind = NEW_DATA & speculative & frame_msgs[0] = id) then
+        if fate[id] = WAITING & !(kind = NEW_DATA & speculative & message_of(payload[0]) = id) then
           fate[id] := REMOVED;
         endif;
       endif;
@@ -325,7 +375,9 @@ var
         for other: MsgId do
           if other <= arrived & fate[other] = WAITING
              & !(kind = NEW_DATA & last_offered & !last_abort
-                 & exists index: 0..MSS - 1 do index < frame_words & frame_msgs[index] = other endexists) then
+                 & exists index: 0..MSS - 1 do
+                     index < frame_words & message_of(payload[index]) = other
+                   endexists) then
             fate[other] := REMOVED;
           endif;
         endfor;
@@ -333,7 +385,7 @@ var
       case TIMEOUT:
         rewind := true;
         duplicates := 0;
-        if peer_window < WORD then probe_owed := true; endif;
+        if closed() then probe_owed := true; endif;
       case PERSIST:
         probe_owed := true;
     endswitch;
@@ -356,16 +408,18 @@ var
           endif;
         endif;
         peer_window := window;
-        if window >= WORD then probe_owed := false; endif;
       endif;
     endif;
+
+    -- Drop an owed probe once the window is open
+    if !closed() then probe_owed := false; endif;
 
     -- Drop ring words and stream words no longer needed
     for address: Address do
       if kind = IDLE & !isundefined(ring_word[address])
          & (ring_word[address] + 1) * WORD <= snd_una then
         undefine ring_word[address];
-        undefine ring_msg[address];
+        undefine ring_label[address];
       endif;
     endfor;
     if snd_una = snd_max & kind = IDLE & snd_nxt = snd_max then duplicates := 0; endif;
@@ -397,16 +451,17 @@ ruleset ready: boolean; event: Event do
     & (event != TIMEOUT | snd_una < snd_max)
     & (event != REQUEST | (orders_on & arrived < NUM_MSGS))
     & (event != ORDERS_OFF | orders_on)
-    & (event != PERSIST | (peer_window < WORD & !probe_owed))
+    & (event != PERSIST | (persist_runs() & !probe_owed))
   ==>
   begin
     clock(ready, NO_VERDICT, event, NO_ACK, 0);
   end;
 endruleset;
 
+-- Every ACK beyond snd_max acts alike, so only the first such number is offered
 ruleset ready: boolean; ack_number: 0..SEQ_TOP; window: 0..WINDOW_MAX do
   rule "cycle with ACK"
-    (ready | kind != IDLE) & ack_number >= snd_una
+    (ready | kind != IDLE) & ack_number >= snd_una & ack_number <= snd_max + 1
   ==>
   begin
     clock(ready, NO_VERDICT, NOTHING, ack_number, window);
@@ -423,21 +478,27 @@ invariant "committed stream in request order"
     endforall
   endforall;
 
-invariant "committed words are exactly the committed messages"
-  forall id: MsgId do
-    (fate[id] = COMMITTED)
-    = (exists word: WordIndex do (word + 1) * WORD <= snd_max & stream[word] = id endexists)
+invariant "committed words are exactly the committed messages, whole"
+  forall label: Label do
+    (fate[message_of(label)] = COMMITTED)
+    = (exists word: WordIndex do (word + 1) * WORD <= snd_max & stream[word] = label endexists)
   endforall;
 
 invariant "unacknowledged words held in the ring"
   forall word: WordIndex do
     (word * WORD + WORD > snd_una & (word + 1) * WORD <= snd_max)
-    -> (ring_word[word % RING] = word & ring_msg[word % RING] = stream[word])
+    -> (ring_word[word % RING] = word & ring_label[word % RING] = stream[word])
   endforall;
 
 invariant "abort flag stable while offered"
   kind != NEW_DATA | !last_offered | last_abort
-  | (!flushed & (!speculative | verdict[frame_msgs[0]] = PASS));
+  | (!flushed & (!speculative | verdict[message_of(payload[0])] = PASS));
+
+-- With nothing outstanding no ACK is due, so a waiting message must go at the next boundary
+-- or keep the persist timer running
+invariant "waiting messages never depend on the peer"
+  (kind = IDLE & snd_una = snd_max & head_waiting() != 0)
+  -> (new_data_words() > 0 | persist_runs());
 
 liveness "committed data can be acknowledged"
   snd_una = snd_max;
