@@ -427,6 +427,9 @@ package tmq_oe_exchange_pkg;
     int unsigned hold_next_payload = 0;
     int unsigned hold_frames = 1;
 
+    // Pure ACKs lost on top of the random drops, in percent
+    int unsigned drop_pure_percent = 0;
+
     // Counts
     int unsigned frames_in = 0;
     int unsigned frames_out = 0;
@@ -435,6 +438,7 @@ package tmq_oe_exchange_pkg;
     int unsigned reordered = 0;
     int unsigned corrupted = 0;
     int unsigned fcs_errors = 0;
+    int unsigned pure_dropped = 0;
 
     typedef struct {
       longint due;
@@ -466,6 +470,13 @@ package tmq_oe_exchange_pkg;
     static function bit carries_data(byte_q frame);
       frame_t parsed = parse_frame(frame);
       return parsed.complete && (parsed.payload.size() != 0 || (parsed.flags & (FLAG_SYN | FLAG_FIN)) != 0);
+    endfunction
+
+    // No payload, SYN, FIN or RST: a window update, a probe or its answer, or a bare ACK
+    static function bit pure_ack(byte_q frame);
+      frame_t parsed = parse_frame(frame);
+      return parsed.complete && parsed.payload.size() == 0 &&
+          (parsed.flags & (FLAG_SYN | FLAG_FIN | FLAG_RST)) == 0;
     endfunction
 
     // Flip one byte of the IP or TCP part, so that one of the checksums fails
@@ -507,6 +518,11 @@ package tmq_oe_exchange_pkg;
       if (drop_next_payload != 0 && carries_data(frame)) begin
         drop_next_payload--;
         dropped++;
+        return;
+      end
+      if (drop_pure_percent != 0 && pure_ack(frame) && chance(drop_pure_percent)) begin
+        dropped++;
+        pure_dropped++;
         return;
       end
       if (chance(drop_percent)) begin
