@@ -658,6 +658,13 @@ package tmq_oe_exchange_pkg;
     protected bit [31:0] exchange_sent_end[MAX_SESSIONS];
     protected bit [31:0] exchange_edge[MAX_SESSIONS];
 
+    // Sequence numbers and windows of the newest ACK segments
+    typedef struct {
+      bit [31:0] seq;
+      bit [15:0] window;
+    } window_note_t;
+    protected window_note_t window_notes[MAX_SESSIONS][$];
+
     // Frame being assembled from the transmit port
     protected byte_q     beats;
     protected bit        beat_problem;
@@ -1002,11 +1009,23 @@ package tmq_oe_exchange_pkg;
         exchange_conn_iss[s] = seq;
         exchange_sent_end[s] = end_seq;
         exchange_edge[s] = ack + 32'(window);
+        window_notes[s].delete();
         return;
       end
       if (!exchange_synced[s]) return;
       exchange_sent_end[s] = seq_max(exchange_sent_end[s], end_seq);
-      if ((flags & FLAG_ACK) != 0) exchange_edge[s] = seq_max(exchange_edge[s], ack + 32'(window));
+      if ((flags & FLAG_ACK) == 0) return;
+      exchange_edge[s] = seq_max(exchange_edge[s], ack + 32'(window));
+
+      // A resent segment below a newer sequence number sets no window, but its ACK still moves
+      // snd_una, so the standard rule lets the block add the newer segment's window to it
+      for (int k = 0; k < int'(window_notes[s].size()); k++) begin
+        if (seq_lt(seq, window_notes[s][k].seq)) begin
+          exchange_edge[s] = seq_max(exchange_edge[s], ack + 32'(window_notes[s][k].window));
+        end
+      end
+      window_notes[s].push_back('{seq: seq, window: window});
+      if (window_notes[s].size() > 256) void'(window_notes[s].pop_front());
     endfunction
 
     // Forget the exchange's connection once it has ended
