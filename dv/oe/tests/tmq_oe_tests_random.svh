@@ -118,7 +118,12 @@
   // Traffic, the exchange application and the window schedule
   localparam int SMALL_SESSIONS = 3;
   localparam int SMALL_INSTRUMENTS = 48;
+`ifdef VERILATOR
+  // The coverage build runs this test about twenty times slower, so it runs a fifth of the span
+  localparam longint SMALL_RUN = 300000;
+`else
   localparam longint SMALL_RUN = 1500000;
+`endif
   localparam int unsigned SMALL_READ_MAX = 50;
   localparam int unsigned SMALL_ANSWER_DELAY_MAX = 200;
   localparam int unsigned SMALL_VERDICT_DELAY_MAX = 40;
