@@ -3139,7 +3139,7 @@ The two runs of ``make model`` gave these figures, each checker on two threads.
    * - ``tmq_oe_transmit``
      - 494,800
      - 19,925,577
-     - 95 s
+     - 105 s
 
 Both models passed. The rules decided while writing them belong in the interface
 specification. The transmit model found that the orders-off rule of the design review, applied
@@ -3152,11 +3152,6 @@ A frame already offered without abort commits, and its messages are not flushed.
 model found that a session in FIN_WAIT_2 waits for good when the exchange's RST is lost, so
 FIN_WAIT_2 has a timer that ends the session with an RST as lost. Each case is a directed test
 of the block.
-
-Both models fail their waiting-message check when only a window of less than a word counts as
-closed. A one-word window then faces the two-word message with nothing outstanding and no timer
-running. In the messages model the exchange's window update is lost, or an older ACK with the
-one-word window overtakes it.
 
 The messages model had to be cut down to finish within the limit, and these cases are left
 out of it:

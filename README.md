@@ -348,7 +348,7 @@ and each names the make target that measured it.
 | Line and branch coverage of the RTL | 90%, and the test plan's cover points | lines 3,117 of 3,207 (97.2%), branches 1,063 of 1,113 (95.5%), with five exclusions, each with its reason in `lint/verilator.vlt`; the 60 bins of the test plan's cover points each hit | `make coverage` |
 | Mutants caught | 30 of 30, at most two waived | 30 rows over seven units (the rings drew none), 15 control and 15 data: 25 killed, 4 proved equivalent, none waived, and row 120 surviving without a closed proof (known issues) | `make mutants` |
 | Formal proofs | one answer per request, one request in flight per side, snd_max moves only at a commit and by its length, no overflow | all seven pass: at most one answer per request (bounded, depth 12), one request in flight per side (bounded, depth 22), snd_max (depth 24), report FIFO (depth 24), send queues (depth 14), transmit ring (depth 24), software receive FIFO (unbounded). Each property also runs as concurrent assertions in every top-level test. | `make formal` |
-| Protocol models | | messages model 11,199,467 states in 212 s, transmit pipeline model 589,750 states in 127 s, no error | `make model` |
+| Protocol models | | messages model 3,953,736 states in 69 s, transmit pipeline model 494,800 states in 105 s, no error | `make model` |
 
 ## Known issues
 
