@@ -378,6 +378,9 @@ and each names the make target that measured it.
 | No order-entry test drives an exchange's own CANCELED that crosses the commit of the side's CANCEL within a few cycles, or one that arrives after the CANCEL's reject verdict but before its removal reaches the order table. | The reference model decides whether a CANCEL was sent at its frame's end, so such a race can be judged differently by the model and the block. |
 | The order-entry testbench counts a window update (cover bin `window_update`) against the MSS register, not the session's MSS. | The cover module reads the register, while the rule of the interface specification names the session's MSS, which a peer's smaller MSS option lowers. |
 | The order-entry exchange model checks new data against the largest window edge it has ever offered, so it would not catch new data sent past a window that has since shrunk. | The specification sends new data only within the window last taken from the peer. The window tests (`oe_window_below_message_update_lost` and the three beside it) check that bound themselves, and no other test does. |
+| A segment summary of a closed order-entry session that is compared in the cycle before a CONNECT is applied after it, with the SYN_SENT rules and numbers of the old connection. In a bench run with a changed ISS the session went to ESTABLISHED at sequence 1 and sent no SYN, where the specification asks for an RST and then a SYN at the new ISS. | It needs a segment for the closed session in the cycle just before CONNECT and a changed ISS. No test drives it, and the receive stage is unchanged. |
+| The interface specification does not say where a software message (SW_SEND) lands in a session's queue relative to order requests still inside the orders pipeline. | `oe_small_windows_random` keeps requests 16 cycles away from a SEND, so no test depends on the order. |
+| `oe_small_windows_random` leaves the exchange's own cancels off. | The reference model applies answers only once they are acknowledged, so it cannot tell whether an exchange's CANCELED came before or after the CANCEL went out. |
 | The order-entry answer proof shows at most one answer per request, bounded at depth 12 at one instrument, and not that every request is answered. | The solver's time grows about fourfold a step past step 10. The top-level tests check that every request gets exactly one answer. |
 | Mutant row 120 of the order-entry engine (the send queue's removal pick defaulting to another session) survives its test without a closed proof, and is listed in `dv/mutants/known_survivors.txt`. | It changes the removal event only while the event is not valid, which the orders unit never reads. An eqy run proves 4,232 of 4,234 partitions equal, and the two left are the event's session bits. |
 | Rows 109 and 124 of the order-entry engine are proved equivalent at four sessions only. | The specification allows fewer sessions, where both faults are real, and no test runs a build of fewer than four sessions. |
