@@ -523,7 +523,8 @@ package tmq_oe_pkg;
   } removal_t;
 
   // What a session can send now, send queue to transmit
-  // head_bytes is the length of the first firm message, 0 while a removed entry is at the head
+  // head_bytes is the length of the message at the head, the first firm one whenever firm_bytes is
+  // not 0, and 0 while a removed entry is there
   typedef struct packed {
     logic [SENDQ_BYTES_W-1:0] firm_bytes;
     logic [MSG_LEN_W-1:0]     head_bytes;

@@ -36,8 +36,9 @@ module tmq_oe_session
     input  logic [SESSIONS-1:0]            decode_idle_i,
     input  logic [SESSIONS-1:0]            protocol_error_i,
 
+    input sendq_status_t [SESSIONS-1:0] tx_status_i,
+
     input  logic [ SESSIONS-1:0] queue_empty_i,
-    input  sendq_status_t [SESSIONS-1:0] tx_status_i,
     output logic                 heartbeat_valid_o,
     input  logic                 heartbeat_ready_i,
     output logic [SESSION_W-1:0] heartbeat_session_o,

@@ -48,10 +48,10 @@ module tmq_oe_session_tcp
     input  sendq_status_t tx_status_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic          heartbeat_request_o,
-    input  logic heartbeat_taken_i,
-    output logic orders_off_o,
-    output logic loss_o,
-    input  logic flush_done_i,
+    input  logic          heartbeat_taken_i,
+    output logic          orders_off_o,
+    output logic          loss_o,
+    input  logic          flush_done_i,
 
     output logic orders_open_o,
     output logic sweep_request_o,
@@ -249,6 +249,7 @@ module tmq_oe_session_tcp
   logic                           rx_all_acked;
   logic                           max_moved_q;
   logic                           max_moved_d;
+  logic                           all_acked;
   logic                           rx_duplicate;
   logic                           rx_window_take;
   logic                           rx_receive;
@@ -299,6 +300,10 @@ module tmq_oe_session_tcp
   logic                           open_kind_sequenced;
 
   assign nxt_at_end = snd_nxt_q == data_end_q;
+
+  // The receive unit compares an ACK with snd_max before the apply, and a commit since then
+  // leaves its segment or FIN outstanding, so such an ACK must not stop the timer
+  assign all_acked = rx_all_acked && !max_moved_q;
   assign first_bytes = first_message_bytes(tx_status_i, global_cfg_i.speculation_enable);
 
   // The window is closed while it holds no whole word, or while nothing is outstanding and it
@@ -573,10 +578,8 @@ module tmq_oe_session_tcp
       if (rx_pull) begin
         snd_nxt_d = rx_ack_word;
       end
-      // The receive unit compared the ACK with snd_max before the apply, and a commit since
-      // then leaves the new segment or FIN outstanding, so the timer must keep running
-      resend_stop  = rx_all_acked && !max_moved_q;
-      resend_load  = !(rx_all_acked && !max_moved_q);
+      resend_stop  = all_acked;
+      resend_load  = !all_acked;
       resend_value = global_cfg_i.rto_initial;
     end
     if (rx_duplicate) begin
