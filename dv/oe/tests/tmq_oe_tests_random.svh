@@ -358,7 +358,7 @@
       if (!small_running) begin
         if (stop_cycle < 0) stop_cycle = cycle;
         if (left == 0) break;
-        if (cycle - stop_cycle > SMALL_ANSWER_BOUND) begin
+        if (cycle - stop_cycle > longint'(SMALL_ANSWER_BOUND)) begin
           fail($sformatf("%0d software messages from the exchange never reached software", left));
           break;
         end
