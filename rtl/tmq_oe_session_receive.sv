@@ -25,6 +25,7 @@ module tmq_oe_session_receive
     input logic       [   SEQ_W-1:0] snd_una_i,
     input logic       [   SEQ_W-1:0] snd_nxt_i,
     input logic       [   SEQ_W-1:0] snd_max_i,
+    input logic                      max_moved_i,
     input logic       [   SEQ_W-1:0] wl1_i,
     input logic       [   SEQ_W-1:0] wl2_i,
     input logic       [WINDOW_W-1:0] peer_window_i,
@@ -119,7 +120,6 @@ module tmq_oe_session_receive
   logic                ack_eq_una_q;
   logic                ack_eq_max_q;
   logic                ack_eq_first_q;
-  logic                fin_sent_q;
   logic                una_below_max_q;
   logic                window_newer_q;
   logic                seq_eq_rcv_q;
@@ -145,6 +145,7 @@ module tmq_oe_session_receive
   logic                early_payload;
   logic                take_fields;
   logic                fin_in_order;
+  logic                ack_max;
   logic                fin_acked;
   logic                synchronized;
 
@@ -174,7 +175,6 @@ module tmq_oe_session_receive
       ack_eq_una_q <= summary_i.ack == snd_una_i;
       ack_eq_max_q <= summary_i.ack == snd_max_i;
       ack_eq_first_q <= summary_i.ack == first_i;
-      fin_sent_q <= fin_sent_i;
       una_below_max_q <= snd_una_i != snd_max_i;
       window_newer_q <= precedes(
           wl1_i, summary_i.seq
@@ -214,8 +214,10 @@ module tmq_oe_session_receive
   assign take_fields = acceptable_q || early_payload;
   assign fin_in_order = acceptable_q && end_q == rcv_kept_q;
 
-  // A FIN committed after the compare cannot be acknowledged by this segment
-  assign fin_acked = fin_sent_i && fin_sent_q && ack_eq_max_q;
+  // A commit after the compare moves snd_max, so this segment acknowledges neither its bytes
+  // nor its FIN
+  assign ack_max = ack_eq_max_q && !max_moved_i;
+  assign fin_acked = fin_sent_i && ack_max;
 
   assign seq_o = seq_q;
   assign ack_o = ack_q;
@@ -224,7 +226,7 @@ module tmq_oe_session_receive
   assign ack_word_o = ack_word_q;
   assign committed_o = committed_q;
   assign free_base_o = free_base_q;
-  assign all_acked_o = ack_eq_max_q;
+  assign all_acked_o = ack_max;
   assign pull_o = precedes(snd_nxt_i, ack_word_q);
 
   // Segment processing, the specification's table in its order

@@ -249,7 +249,6 @@ module tmq_oe_session_tcp
   logic                           rx_all_acked;
   logic                           max_moved_q;
   logic                           max_moved_d;
-  logic                           all_acked;
   logic                           rx_duplicate;
   logic                           rx_window_take;
   logic                           rx_receive;
@@ -300,10 +299,6 @@ module tmq_oe_session_tcp
   logic                           open_kind_sequenced;
 
   assign nxt_at_end = snd_nxt_q == data_end_q;
-
-  // The receive unit compares an ACK with snd_max before the apply, and a commit since then
-  // leaves its segment or FIN outstanding, so such an ACK must not stop the timer
-  assign all_acked = rx_all_acked && !max_moved_q;
   assign first_bytes = first_message_bytes(tx_status_i, global_cfg_i.speculation_enable);
 
   // The window is closed while it holds no whole word, or while nothing is outstanding and it
@@ -331,6 +326,7 @@ module tmq_oe_session_tcp
       .snd_una_i      (snd_una_q),
       .snd_nxt_i      (snd_nxt_q),
       .snd_max_i      (snd_max_q),
+      .max_moved_i    (max_moved_q),
       .wl1_i          (wl1_q),
       .wl2_i          (wl2_q),
       .peer_window_i  (peer_window_q),
@@ -578,8 +574,8 @@ module tmq_oe_session_tcp
       if (rx_pull) begin
         snd_nxt_d = rx_ack_word;
       end
-      resend_stop  = all_acked;
-      resend_load  = !all_acked;
+      resend_stop  = rx_all_acked;
+      resend_load  = !rx_all_acked;
       resend_value = global_cfg_i.rto_initial;
     end
     if (rx_duplicate) begin
