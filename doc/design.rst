@@ -3713,9 +3713,9 @@ that just takes the first message, and an ACK of all earlier bytes applied aroun
 segment's or the FIN's commit. All 41 cases pass in the simulator and in Verilator with
 assertions on. The unit passes both lint tools and the elaboration check for
 latches, loops and undriven nets on its own. Synthesized alone with four sessions at the slow
-corner with the project's constraints, it has 27,720 cells, 5,229 of them registers, and a
-worst setup slack of +533 ps against the 1,739 ps clock before layout. Its worst paths run from
-the MSS register input into the negotiated MSS. It has not been placed and routed.
+corner with the project's constraints, it has 27,789 cells, 5,225 of them registers, and a
+worst setup slack of +522 ps against the 1,739 ps clock before layout. Its worst paths run from
+the summary input into the receive unit's sequence sums. It has not been placed and routed.
 
 Order-entry receive
 ~~~~~~~~~~~~~~~~~~~

@@ -343,8 +343,8 @@ and each names the make target that measured it.
 | Transmit | back-to-back new-data frames with at most one idle cycle, full MSS segments when messages wait | one idle cycle at most between new-data frames, 28 waiting NEWs in one segment (`oe_review_o7`) | `make test` |
 | Receive | one beat a cycle, back-to-back minimum frames, nothing dropped | 300 back-to-back minimum frames taken at one beat a cycle with none dropped, in the receive unit's bench (`tmq_oe_rx_tb`); no top-level test measures it | `make test` |
 | Acks, fills and committed messages against the reference and exchange models | exact | every ack and fill per side, and every message each session committed, in 97 top-level runs (directed, TCP, small windows with lost updates, the design review's cases O1 to O11, the protocol models' two cases, random on fixed seeds with network faults and small changing windows) and in the chain of engine, gate and this block (`tmq_oe_chain_tb`) | `make test` |
-| Clock at the slow corner | 575 MHz (1,739 ps) | 1,369 ps by the layout estimate, worst slack before repair +24.5 ps | `make synth-oe` |
-| Cells and area | | 209,098 cells (40,407 registers), 48,858 um2 with the RAM macros | `make synth-oe` |
+| Clock at the slow corner | 575 MHz (1,739 ps) | 1,364 ps by the layout estimate, worst slack before repair +7.1 ps | `make synth-oe` |
+| Cells and area | | 210,015 cells (40,403 registers), 49,013 um2 with the RAM macros | `make synth-oe` |
 | Line and branch coverage of the RTL | 90%, and the test plan's cover points | lines 3,290 of 3,363 (97.8%), branches 1,132 of 1,170 (96.8%), with five exclusions, each with its reason in `lint/verilator.vlt`; the 60 bins of the test plan's cover points each hit | `make coverage` |
 | Mutants caught | 30 of 30, at most two waived | 30 rows over seven units (the rings drew none), 15 control and 15 data: 25 killed, 4 proved equivalent, none waived, and row 120 surviving without a closed proof (known issues) | `make mutants` |
 | Formal proofs | one answer per request, one request in flight per side, snd_max moves only at a commit and by its length, no overflow | all seven pass: at most one answer per request (bounded, depth 12), one request in flight per side (bounded, depth 22), snd_max (depth 24), report FIFO (depth 24), send queues (depth 14), transmit ring (depth 24), software receive FIFO (unbounded). Each property also runs as concurrent assertions in every top-level test. | `make formal` |
