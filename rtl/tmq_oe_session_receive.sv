@@ -26,6 +26,7 @@ module tmq_oe_session_receive
     input logic       [   SEQ_W-1:0] snd_nxt_i,
     input logic       [   SEQ_W-1:0] snd_max_i,
     input logic                      max_moved_i,
+    input logic                      reconnected_i,
     input logic       [   SEQ_W-1:0] wl1_i,
     input logic       [   SEQ_W-1:0] wl2_i,
     input logic       [WINDOW_W-1:0] peer_window_i,
@@ -251,8 +252,9 @@ module tmq_oe_session_receive
     time_wait_o    = 1'b0;
 
     if (apply_o) begin
-      if (state_i == TCP_CLOSED) begin
-        // Answer anything but an RST with an RST
+      if (state_i == TCP_CLOSED || reconnected_i) begin
+        // Answer anything but an RST with an RST. A segment compared before a CONNECT met the
+        // closed session, and the CONNECT has since replaced the numbers it was compared with.
         if (!flag_rst) begin
           rst_o = 1'b1;
           if (!flag_ack) begin

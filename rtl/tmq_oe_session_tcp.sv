@@ -130,10 +130,9 @@ module tmq_oe_session_tcp
   session_error_e                 last_error_q;
   session_error_e                 last_error_d;
 
-  // Send sequence
-  seq_t                           iss_q;
-  seq_t                           iss_d;
+  // Send sequence, from ISS + 1, the first number after the SYN, which CONNECT sets
   seq_t                           first_q;
+  seq_t                           first_d;
   seq_t                           snd_una_q;
   seq_t                           snd_una_d;
   seq_t                           una_word_q;
@@ -247,8 +246,11 @@ module tmq_oe_session_tcp
   seq_t                           rx_ack_word;
   logic                           rx_pull;
   logic                           rx_all_acked;
+  // A commit that moved snd_max, and a CONNECT, since the waiting segment's compare
   logic                           max_moved_q;
   logic                           max_moved_d;
+  logic                           reconnected_q;
+  logic                           reconnected_d;
   logic                           rx_duplicate;
   logic                           rx_window_take;
   logic                           rx_receive;
@@ -327,6 +329,7 @@ module tmq_oe_session_tcp
       .snd_nxt_i      (snd_nxt_q),
       .snd_max_i      (snd_max_q),
       .max_moved_i    (max_moved_q),
+      .reconnected_i  (reconnected_q),
       .wl1_i          (wl1_q),
       .wl2_i          (wl2_q),
       .peer_window_i  (peer_window_q),
@@ -375,7 +378,7 @@ module tmq_oe_session_tcp
     close_d           = close_q;
     fin_sent_d        = fin_sent_q;
     last_error_d      = last_error_q;
-    iss_d             = iss_q;
+    first_d           = first_q;
     snd_una_d         = snd_una_q;
     una_word_d        = una_word_q;
     snd_nxt_d         = snd_nxt_q;
@@ -405,6 +408,7 @@ module tmq_oe_session_tcp
     retransmissions_d = retransmissions_q;
     open_d            = open_q;
     max_moved_d       = max_moved_q && !summary_valid_i;
+    reconnected_d     = reconnected_q && !summary_valid_i;
     pending_d         = pending_q;
     end_d             = end_q;
     flushed_d         = flushed_q || flush_done_i;
@@ -700,12 +704,13 @@ module tmq_oe_session_tcp
       close_d           = 1'b0;
       fin_sent_d        = 1'b0;
       last_error_d      = ERROR_NONE;
-      iss_d             = session_cfg_i.iss;
+      first_d           = session_cfg_i.iss + SEQ_W'(1);
       snd_una_d         = session_cfg_i.iss;
       una_word_d        = session_cfg_i.iss;
       snd_nxt_d         = session_cfg_i.iss;
       data_end_d        = session_cfg_i.iss;
       snd_max_d         = session_cfg_i.iss;
+      reconnected_d     = 1'b1;
       peer_window_d     = '0;
       wl1_d             = '0;
       wl2_d             = '0;
@@ -806,8 +811,7 @@ module tmq_oe_session_tcp
       close_q           <= 1'b0;
       fin_sent_q        <= 1'b0;
       last_error_q      <= ERROR_NONE;
-      iss_q             <= '0;
-      first_q           <= '0;
+      first_q           <= SEQ_W'(1);
       snd_una_q         <= '0;
       una_word_q        <= '0;
       snd_nxt_q         <= '0;
@@ -843,6 +847,7 @@ module tmq_oe_session_tcp
       window_short_q    <= 1'b0;
       open_q            <= 1'b0;
       max_moved_q       <= 1'b0;
+      reconnected_q     <= 1'b0;
       open_kind_q       <= SEGMENT_RST;
       open_end_q        <= '0;
       open_follow_q     <= 1'b0;
@@ -864,8 +869,7 @@ module tmq_oe_session_tcp
       close_q <= close_d;
       fin_sent_q <= fin_sent_d;
       last_error_q <= last_error_d;
-      iss_q <= iss_d;
-      first_q <= iss_q + SEQ_W'(1);
+      first_q <= first_d;
       snd_una_q <= snd_una_d;
       una_word_q <= una_word_d;
       snd_nxt_q <= snd_nxt_d;
@@ -907,6 +911,7 @@ module tmq_oe_session_tcp
           first_bytes != '0 && new_limit < 16'(first_bytes);
       open_q <= open_d;
       max_moved_q <= max_moved_d;
+      reconnected_q <= reconnected_d;
       pending_q <= pending_d;
       end_q <= end_d;
       flushed_q <= flushed_d;
