@@ -295,12 +295,17 @@ module tmq_oe_session_tcp
   logic           [         15:0] new_limit;
   logic           [         15:0] retransmit_limit;
   logic                           nxt_at_end;
+  logic                           first_syn_owed;
   logic                           rewind_apply;
   logic                           segment_kind_data;
   logic                           open_kind_data;
   logic                           open_kind_sequenced;
 
   assign nxt_at_end = snd_nxt_q == data_end_q;
+
+  // The first SYN of a connection carries identification 0, so it goes ahead of any RST, and a
+  // frame started before it was chosen before the CONNECT and keeps the old connection's count
+  assign first_syn_owed = state_q == TCP_SYN_SENT && syn_owed_q && retries_q == '0;
   assign first_bytes = first_message_bytes(tx_status_i, global_cfg_i.speculation_enable);
 
   // The window is closed while it holds no whole word, or while nothing is outstanding and it
@@ -477,7 +482,9 @@ module tmq_oe_session_tcp
     if (start_valid_i) begin
       open_d    = 1'b1;
       pending_d = segment_kind_data ? start_i.length : '0;
-      ip_id_d   = ip_id_q + 16'd1;
+      if (!first_syn_owed || start_i.kind == SEGMENT_SYN) begin
+        ip_id_d = ip_id_q + 16'd1;
+      end
       unique case (start_i.kind)
         SEGMENT_SYN: begin
           syn_owed_d   = 1'b0;
@@ -726,7 +733,6 @@ module tmq_oe_session_tcp
       ack_owed_d        = 1'b0;
       probe_owed_d      = 1'b0;
       syn_owed_d        = 1'b1;
-      rst_d             = 1'b0;
       heartbeat_d       = 1'b0;
       ip_id_d           = '0;
       retransmissions_d = '0;
@@ -953,7 +959,7 @@ module tmq_oe_session_tcp
   // What the session wants to send. Every want waits while a segment of the session is open.
   always_comb begin
     want_o = '0;
-    want_o.rst = rst_q && !open_q;
+    want_o.rst = rst_q && !open_q && !first_syn_owed;
     want_o.rst_seq = rst_seq_q;
     want_o.rst_ack = rst_ack_q;
     want_o.rst_with_ack = rst_with_ack_q;
