@@ -253,8 +253,8 @@ module tmq_oe_session_receive
 
     if (apply_o) begin
       if (state_i == TCP_CLOSED || reconnected_i) begin
-        // Answer anything but an RST with an RST. A segment compared before a CONNECT met the
-        // closed session, and the CONNECT has since replaced the numbers it was compared with.
+        // Answer anything but an RST with an RST. Apply a segment compared before a CONNECT by
+        // these rules too, because the CONNECT replaced the numbers it was compared with.
         if (!flag_rst) begin
           rst_o = 1'b1;
           if (!flag_ack) begin

@@ -130,7 +130,7 @@ module tmq_oe_session_tcp
   session_error_e                 last_error_q;
   session_error_e                 last_error_d;
 
-  // Send sequence, from ISS + 1, the first number after the SYN, which CONNECT sets
+  // Send sequence
   seq_t                           first_q;
   seq_t                           first_d;
   seq_t                           snd_una_q;
@@ -246,7 +246,7 @@ module tmq_oe_session_tcp
   seq_t                           rx_ack_word;
   logic                           rx_pull;
   logic                           rx_all_acked;
-  // A commit that moved snd_max, and a CONNECT, since the waiting segment's compare
+  // Events since the waiting segment's compare
   logic                           max_moved_q;
   logic                           max_moved_d;
   logic                           reconnected_q;
@@ -486,12 +486,18 @@ module tmq_oe_session_tcp
         ip_id_d = ip_id_q + 16'd1;
       end
       unique case (start_i.kind)
+        // A SYN chosen just before a close still goes out, but starts no timer in CLOSED
         SEGMENT_SYN: begin
           syn_owed_d   = 1'b0;
-          resend_load  = 1'b1;
+          resend_load  = state_q == TCP_SYN_SENT;
           resend_value = rto_q;
         end
-        SEGMENT_RST: rst_d = 1'b0;
+        // Keep an RST owed since this one was chosen
+        SEGMENT_RST: begin
+          if (start_i.seq == rst_seq_q && start_i.flags[TCP_ACK] == rst_with_ack_q) begin
+            rst_d = 1'b0;
+          end
+        end
         SEGMENT_PROBE: probe_owed_d = 1'b0;
         SEGMENT_RETRANSMIT: retransmissions_d = retransmissions_q + COUNTER_W'(1);
         default: ;
