@@ -14,7 +14,8 @@ module tmq_oe_mac_rx_driver (
     output logic          error_o
 );
 
-  // Cycle of the last beat of the newest frame that carried TCP payload
+  // Cycles of the last beat of the newest frame, and of the newest that carried TCP payload
+  longint frame_end_cycle = -1;
   longint payload_end_cycle = -1;
   longint payload_frames = 0;
   longint frames_driven = 0;
@@ -41,6 +42,7 @@ module tmq_oe_mac_rx_driver (
           payload_end_cycle = cycle_i;
           payload_frames++;
         end
+        frame_end_cycle = cycle_i;
         frames_driven++;
         beat_index = 0;
       end

@@ -46,6 +46,7 @@ package tmq_oe_tb_pkg;
   localparam logic [11:0] SESSION_COMMAND = 12'h18;
   localparam logic [11:0] SESSION_STATE = 12'h1C;
   localparam logic [11:0] SESSION_SND_UNA = 12'h20;
+  localparam logic [11:0] SESSION_SND_NXT = 12'h24;
   localparam logic [11:0] SESSION_SND_MAX = 12'h28;
   localparam logic [11:0] SESSION_RCV_NXT = 12'h2C;
 

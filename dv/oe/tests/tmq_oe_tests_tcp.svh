@@ -551,3 +551,218 @@
     if (exchange.resets_in[0] != 1) fail("no RST at the exchange after the protocol error");
   endtask
   `OE_TEST("oe_tcp_protocol_error", test_tcp_protocol_error)
+
+  // Late segments of an earlier connection
+
+  localparam int LATE_SYN_ACK = 0;
+  localparam int LATE_RST = 1;
+  localparam int LATE_SPAN = 22;
+  localparam int LATE_TRIES = 3;
+  localparam longint LATE_WATCH = 400;
+
+  // SYN-ACK or RST of the earlier connection, built whole so that the exchange's own state is untouched
+  function automatic tmq_oe_exchange_pkg::byte_q late_frame(int kind, logic [31:0] peer_iss,
+                                                            logic [31:0] acknowledged);
+    tmq_oe_exchange_pkg::byte_q none;
+    bit [31:0] seq = kind == LATE_SYN_ACK ? peer_iss : 32'd0;
+    bit [7:0] flags = kind == LATE_SYN_ACK ? tmq_oe_exchange_pkg::FLAG_SYN | tmq_oe_exchange_pkg::FLAG_ACK :
+        tmq_oe_exchange_pkg::FLAG_RST | tmq_oe_exchange_pkg::FLAG_ACK;
+    return tmq_oe_exchange_pkg::build_frame(exchange.client_mac[0], exchange.exchange_mac[0],
+                                            exchange.exchange_ip[0], exchange.client_ip[0],
+                                            exchange.exchange_port[0], exchange.client_port[0], 16'd0,
+                                            8'd64, seq, acknowledged, flags,
+                                            kind == LATE_SYN_ACK ? 16'd4096 : 16'd0,
+                                            kind == LATE_SYN_ACK ? 1460 : 0, none);
+  endfunction
+
+  // Wait until just after the rising edge that starts the given cycle. Frames and writes queued
+  // here are picked up at the next falling edge with no race against the testbench's own.
+  task automatic late_wait_cycle(input longint target);
+    while (cycle < target) begin
+      @(posedge clk);
+      #0.1;
+    end
+  endtask
+
+  // Offer CONNECT on session 0 and give its handshake cycle and the cycles from offer to handshake
+  task automatic late_connect_result(input int ticket, output longint handshake, output longint latency);
+    logic [1:0] resp;
+    u_axi.write_wait(ticket, resp);
+    if (resp != RESP_OKAY) fail($sformatf("CONNECT answered %0d", resp));
+    handshake = u_axi.write_cycle_of[ticket];
+    latency = handshake - u_axi.write_offer_cycle_of[ticket];
+  endtask
+
+  // Check the frames of one attempt: one SYN at the new ISS, and for a SYN-ACK one RST at its ACK
+  function automatic string late_frames(int kind, string what, logic [31:0] previous_iss,
+                                        logic [31:0] iss, longint handshake);
+    segment_t segment;
+    string    text = "";
+    int       syns = 0;
+    int       resets = 0;
+    int       others = 0;
+    foreach (frames_seen[k]) begin
+      segment = parse_segment(frames_seen[k].bytes);
+      text = {text, $sformatf(" %s%s@%08h (id %0d, from cycle %0d)",
+                              tmq_oe_exchange_pkg::describe_flags(segment.flags),
+                              frames_seen[k].abort ? " aborted" : "", segment.seq,
+                              be16(frames_seen[k].bytes, 18), frames_seen[k].first_cycle - handshake)};
+      if (frames_seen[k].abort || segment.local_port != LOCAL_PORT_BASE) begin
+        others++;
+      end else if (segment.flags == TCP_SYN) begin
+        syns++;
+        if (segment.seq != iss) fail($sformatf("%s: SYN with sequence number %08h, expected %08h", what, segment.seq, iss));
+        if (frames_seen[k].bytes[46] != 8'h60 || frames_seen[k].bytes[54] != 8'd2 ||
+            frames_seen[k].bytes[55] != 8'd4 || be16(frames_seen[k].bytes, 56) != 16'd1460) begin
+          fail($sformatf("%s: SYN without the MSS option of 1460", what));
+        end
+      end else if ((segment.flags & TCP_RST) != 0) begin
+        resets++;
+        if (segment.seq != previous_iss + 32'd1 || (segment.flags & tmq_oe_exchange_pkg::FLAG_ACK) != 0 ||
+            segment.window != 0) begin
+          fail($sformatf("%s: RST %s seq %08h window %0d, expected R seq %08h window 0", what,
+                         tmq_oe_exchange_pkg::describe_flags(segment.flags), segment.seq, segment.window,
+                         previous_iss + 32'd1));
+        end
+      end else begin
+        others++;
+      end
+    end
+    if (syns != 1) fail($sformatf("%s: %0d SYNs sent, expected 1", what, syns));
+    if (kind == LATE_SYN_ACK && resets != 1) fail($sformatf("%s: %0d RSTs sent, expected 1", what, resets));
+    if (kind == LATE_RST && resets != 0) fail($sformatf("%s: %0d RSTs sent, expected none", what, resets));
+    if (others != 0) fail($sformatf("%s: %0d other frames sent", what, others));
+    return text == "" ? " none" : text;
+  endfunction
+
+  // One CONNECT with a late frame whose last beat ends offset cycles from the CONNECT handshake
+  task automatic late_attempt(input int kind, input int offset, input logic [31:0] previous_iss,
+                              input logic [31:0] iss, input logic [31:0] peer_iss,
+                              inout longint latency, output int reached);
+    tmq_oe_exchange_pkg::byte_q frame;
+    logic [31:0] state;
+    logic [31:0] next;
+    longint      write_at;
+    longint      frame_at;
+    longint      handshake;
+    longint      last_beat;
+    int          lead;
+    int          beats;
+    int          ticket = -1;
+    string       what;
+    string       sent;
+
+    write_ok(session_address(0, SESSION_ISS), iss);
+    frames_seen.delete();
+    step(8);
+
+    // Schedule the frame's start and the write's offer from the latency of the last CONNECT
+    frame = late_frame(kind, peer_iss, previous_iss + 32'd1);
+    beats = (frame.size() + 7) / 8;
+    lead = int'(latency) + offset - (beats - 1);
+    write_at = cycle + 4 + (lead < 0 ? -lead : 0);
+    frame_at = write_at + longint'(lead);
+
+    late_wait_cycle(frame_at < write_at ? frame_at : write_at);
+    if (frame_at <= write_at) exchange.send_frame(frame);
+    if (write_at <= frame_at) ticket = u_axi.write_start(session_address(0, SESSION_COMMAND), COMMAND_CONNECT);
+    late_wait_cycle(frame_at > write_at ? frame_at : write_at);
+    if (frame_at > write_at) exchange.send_frame(frame);
+    if (write_at > frame_at) ticket = u_axi.write_start(session_address(0, SESSION_COMMAND), COMMAND_CONNECT);
+
+    // Measure both ends on the ports
+    late_connect_result(ticket, handshake, latency);
+    late_wait_cycle(frame_at + longint'(beats) + 2);
+    last_beat = u_rx.frame_end_cycle;
+    if (last_beat < frame_at) fail("late frame never reached the receive port");
+    reached = int'(last_beat - handshake);
+    what = $sformatf("late %s ending %0d cycles from the CONNECT handshake",
+                     kind == LATE_SYN_ACK ? "SYN-ACK" : "RST", reached);
+
+    // Read the session and judge the frames after the watch
+    late_wait_cycle(handshake + LATE_WATCH);
+    read_reg(session_address(0, SESSION_STATE), state);
+    read_reg(session_address(0, SESSION_SND_NXT), next);
+    sent = late_frames(kind, what, previous_iss, iss, handshake);
+    note($sformatf("%s (aimed at %0d): STATE 0x%03h, SND_NXT %08h, ISS %08h after %08h, frames%s", what,
+                   offset, state[11:0], next, iss, previous_iss, sent));
+    if (state[3:0] != 4'(TCP_SYN_SENT)) begin
+      fail($sformatf("%s: state %0d, last error %0d, expected SYN_SENT", what, state[3:0], state[11:8]));
+    end
+    if (next != iss) fail($sformatf("%s: SND_NXT %08h, expected %08h", what, next, iss));
+  endtask
+
+  // End the attempt's connection and let the sweep and every frame finish
+  task automatic late_cleanup();
+    logic [1:0]  resp;
+    int unsigned waited = 0;
+    write_reg(session_address(0, SESSION_COMMAND), COMMAND_ABORT, resp);
+    step(20);
+    wait_sweep(0);
+    write_ok(ADDR_IRQ_STATUS, 32'h1);
+    while ((tx_valid || u_tx.frames.size() != 0 || !exchange.network_idle()) && waited < 2000) begin
+      step();
+      waited++;
+    end
+    step(4);
+    frames_seen.delete();
+  endtask
+
+  // Reconnect with a new ISS while a SYN-ACK or RST of the earlier connection arrives, its last
+  // beat from 22 cycles before to 22 after the CONNECT handshake
+  task automatic test_late_segment_at_connect();
+    logic [31:0] previous_iss = BLOCK_ISS_BASE;
+    logic [31:0] iss;
+    logic [31:0] state;
+    longint      handshake;
+    longint      latency;
+    int          reached;
+    int          attempts = 0;
+    watchdog(2000000);
+
+    // A SYN retry needs RTO_INITIAL ticks (20,000 cycles), far past the watch of 400 cycles
+    setup_block();
+    write_ok(ADDR_TICK_DIVIDER, 32'd100);
+    write_ok(ADDR_RTO_INITIAL, 32'd200);
+    write_ok(ADDR_RTO_MAX, 32'd80);
+    write_ok(ADDR_RETRY_LIMIT, 32'd6);
+    write_ok(ADDR_PERSIST, 32'd10);
+    exchange.client_mss[0] = 1460;
+
+    // Connect, carry a few orders and abort
+    late_connect_result(u_axi.write_start(session_address(0, SESSION_COMMAND), COMMAND_CONNECT), handshake,
+                        latency);
+    tcp_wait_state(0, TCP_ESTABLISHED, 2000, "first connection");
+    write_expect(session_address(0, SESSION_COMMAND), COMMAND_ORDERS_ON, RESP_OKAY, "ORDERS_ON");
+    step(int'(QUEUE_WINDOW));
+    set_instruments(0, 4, 1);
+    tcp_orders(0, 4);
+    write_expect(session_address(0, SESSION_COMMAND), COMMAND_ABORT, RESP_OKAY, "ABORT");
+    tcp_session_end(0, "ABORT");
+    read_reg(session_address(0, SESSION_STATE), state);
+    note($sformatf("first connection ended, STATE 0x%03h, CONNECT handshake %0d cycles after its offer",
+                   state[11:0], latency));
+
+    // The exchange ignores every later SYN
+    exchange.ignore_syns[0] = 1000;
+    keep_frames = 1'b1;
+    for (int kind = LATE_SYN_ACK; kind <= LATE_RST; kind++) begin
+      for (int offset = -LATE_SPAN; offset <= LATE_SPAN; offset++) begin
+        int tries = 0;
+        do begin
+          iss = previous_iss + 32'h0100_1000;
+          late_attempt(kind, offset, previous_iss, iss, exchange.iss[0] + 32'(attempts) * 32'h0001_0000,
+                       latency, reached);
+          late_cleanup();
+          previous_iss = iss;
+          attempts++;
+          tries++;
+        end while (reached != offset && tries < LATE_TRIES);
+        if (reached != offset) fail($sformatf("offset %0d never reached in %0d tries", offset, tries));
+      end
+    end
+    note($sformatf("%0d attempts", attempts));
+    keep_frames = 1'b0;
+    exchange.ignore_syns[0] = 0;
+  endtask
+  `OE_TEST("oe_late_segment_at_connect", test_late_segment_at_connect)
