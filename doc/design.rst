@@ -3710,7 +3710,10 @@ FIN_WAIT_2 timeout and a commit after ORDERS_OFF. Further cases drive windows of
 bytes that cannot take a 24-byte first message with nothing outstanding, the same with a
 speculative first message, a small usable window with data outstanding (no probe), a window
 that just takes the first message, and an ACK of all earlier bytes applied around the next
-segment's or the FIN's commit. All 41 cases pass in the simulator and in Verilator with
+segment's or the FIN's commit. One case reconnects with a new ISS and gives a SYN-ACK, an
+RST-ACK and an ACK of the old ISS + 1, and the SYN-ACK of the new one, from three cycles before
+to three cycles after the CONNECT, while a SYN chosen right after the CONNECT is on its way.
+All 42 cases pass in the simulator and in Verilator with
 assertions on. The unit passes both lint tools and the elaboration check for
 latches, loops and undriven nets on its own. Synthesized alone with four sessions at the slow
 corner with the project's constraints, it has 27,789 cells, 5,225 of them registers, and a

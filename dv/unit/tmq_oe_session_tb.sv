@@ -1908,6 +1908,235 @@ module tmq_oe_session_tb;
     end_case();
   endtask
 
+  // Segments that meet a reconnection: three of the previous connection, acknowledging its
+  // ISS + 1, and the new connection's SYN-ACK
+  typedef enum int unsigned {
+    LATE_SYN_ACK,
+    LATE_RST_ACK,
+    LATE_ACK,
+    NEW_SYN_ACK
+  } late_kind_e;
+
+  localparam int LATE_SESSION = 1;
+  localparam logic [SEQ_W-1:0] NEXT_ISS = 32'h6000_0017;
+  localparam logic [SEQ_W-1:0] NEXT_IRS = 32'h2400_0100;
+
+  // Cycles around the CONNECT that the transmit stand-in plays
+  localparam int LATE_LEAD = 6;
+  localparam int LATE_TAIL = 24;
+
+  function automatic string late_name(input late_kind_e kind);
+    case (kind)
+      LATE_SYN_ACK: return "old SYN-ACK";
+      LATE_RST_ACK: return "old RST-ACK";
+      LATE_ACK: return "old ACK";
+      default: return "new SYN-ACK";
+    endcase
+  endfunction
+
+  // Name a cycle relative to the CONNECT. Each text is built apart, because a ternary of string
+  // literals is formatted with padding by Verilator.
+  function automatic string connect_cycle(input int offset);
+    if (offset < 0) begin
+      return $sformatf("CONNECT%0d", offset);
+    end
+    if (offset > 0) begin
+      return $sformatf("CONNECT+%0d", offset);
+    end
+    return "CONNECT";
+  endfunction
+
+  // Run one connection with ISS A, abort it, let its sweep end, then CONNECT with ISS B and give
+  // the summary offset cycles from the CONNECT, choosing and reporting segments from the wants
+  // as the transmit unit does (choice c, start c + 3, last beat c + 8)
+  task automatic check_late_segment(input late_kind_e kind, input int offset);
+    int               s;
+    string            label;
+    segment_summary_t late;
+    segment_start_t   chosen;
+    seq_t             expected_rst;
+    bit               meets_closed;
+    bit               establishes;
+    bit               draws_rst;
+    bit               timer_seen;
+    int               start_at;
+    int               end_at;
+    int               rsts;
+    int               syns;
+    seq_t             rst_seq;
+    bit               rst_with_ack;
+    seq_t             syn_seq;
+
+    label = $sformatf("%s, summary at %s", late_name(kind), connect_cycle(offset));
+    s = LATE_SESSION;
+    reset_unit();
+
+    // Open with ISS A and abort
+    open_session(s, 16'd600, 1'b0, 16'd0);
+    issue(s, COMMAND_ABORT);
+    expect_want_within(s, WANT_RST, 4, label);
+    send_segment(s, SEGMENT_RST, want[s].rst_seq, 0, FLAG_RST | FLAG_ACK, 1'b1);
+
+    // Wait for the end sweep, then move the ISS register to B
+    for (int i = 0; i < int'(FLUSH_DELAY + SWEEP_CYCLES) + 20 && alerts_seen[s] == 0; i++) begin
+      @(negedge clk);
+    end
+    expect_that(alerts_seen[s] == 1 && status[s].state == TCP_CLOSED && !want[s].rst, $sformatf(
+                "%s: first connection not ended", label));
+    session_cfg[s].iss = NEXT_ISS;
+    idle(2);
+
+    // Build the summary
+    late = '0;
+    late.valid = 1'b1;
+    late.session = session_t'(s);
+    late.window = 16'd600;
+    case (kind)
+      LATE_SYN_ACK: begin
+        late.flags = FLAG_SYN | FLAG_ACK;
+        late.seq = IRS[s];
+        late.ack = ISS[s] + 1;
+        late.acceptable = 1'b1;
+      end
+      LATE_RST_ACK: begin
+        late.flags = FLAG_RST | FLAG_ACK;
+        late.seq = IRS[s] + 1;
+        late.ack = ISS[s] + 1;
+        late.window = '0;
+      end
+      LATE_ACK: begin
+        late.flags = FLAG_ACK;
+        late.seq = IRS[s] + 1;
+        late.ack = ISS[s] + 1;
+      end
+      default: begin
+        late.flags = FLAG_SYN | FLAG_ACK;
+        late.seq = NEXT_IRS;
+        late.ack = NEXT_ISS + 1;
+        late.acceptable = 1'b1;
+      end
+    endcase
+
+    // Work out the outcome. A summary compared in or before the CONNECT's cycle met CLOSED.
+    meets_closed = offset <= 0;
+    establishes = kind == NEW_SYN_ACK && !meets_closed;
+    draws_rst = kind != LATE_RST_ACK && !establishes;
+    expected_rst = late.ack;
+
+    // Play the CONNECT, the summary and the transmit unit cycle by cycle
+    start_at = -LATE_LEAD - 1;
+    end_at = -LATE_LEAD - 1;
+    chosen = '0;
+    rsts = 0;
+    syns = 0;
+    rst_seq = '0;
+    rst_with_ack = 1'b0;
+    syn_seq = '0;
+    timer_seen = 1'b0;
+    for (int t = -LATE_LEAD; t <= LATE_TAIL; t++) begin
+      command_valid = t == 0;
+      command_session = session_t'(s);
+      command = t == 0 ? COMMAND_CONNECT : COMMAND_NONE;
+      summary = t == offset ? late : '0;
+      segment_start = t == start_at ? chosen : '0;
+      segment_end = '0;
+      if (t == end_at) begin
+        segment_end.valid = 1'b1;
+        segment_end.session = session_t'(s);
+        segment_end.commit = 1'b1;
+      end
+
+      // Choose a segment once the previous frame has ended
+      if (t > end_at && (want[s].rst || want[s].syn || want[s].ack)) begin
+        chosen = '0;
+        chosen.valid = 1'b1;
+        chosen.session = session_t'(s);
+        if (want[s].rst) begin
+          chosen.kind = SEGMENT_RST;
+          chosen.seq = want[s].rst_seq;
+          chosen.flags = want[s].rst_with_ack ? FLAG_RST | FLAG_ACK : FLAG_RST;
+          rsts++;
+          rst_seq = want[s].rst_seq;
+          rst_with_ack = want[s].rst_with_ack;
+        end else if (want[s].syn) begin
+          chosen.kind = SEGMENT_SYN;
+          chosen.seq = want[s].snd_una;
+          chosen.flags = FLAG_SYN;
+          syns++;
+          syn_seq = want[s].snd_una;
+        end else begin
+          chosen.kind = SEGMENT_ACK;
+          chosen.seq = want[s].snd_nxt;
+          chosen.flags = FLAG_ACK;
+        end
+        start_at = t + 3;
+        end_at = t + 8;
+      end
+      @(negedge clk);
+
+      // Peek at the retransmission timer, which no port shows while the session is closed
+      if (status[s].state == TCP_CLOSED && dut.g_session[LATE_SESSION].u_tcp.resend_running &&
+          !timer_seen) begin
+        timer_seen = 1'b1;
+        expect_that(1'b0, $sformatf("%s: retransmission timer running in CLOSED at %s", label,
+                                    connect_cycle(t)));
+      end
+    end
+    command_valid = 1'b0;
+    command = COMMAND_NONE;
+    summary = '0;
+    segment_start = '0;
+    segment_end = '0;
+    expect_that(end_at < LATE_TAIL, $sformatf("%s: frame still open at the end", label));
+
+    // Check the state and the numbers
+    if (establishes) begin
+      expect_that(status[s].state == TCP_ESTABLISHED && status[s].snd_una == NEXT_ISS + 1 &&
+                  status[s].rcv_nxt == NEXT_IRS + 1, $sformatf(
+                  "%s: state %s, snd_una %08h, rcv_nxt %08h, expected ESTABLISHED, %08h, %08h",
+                  label, status[s].state.name(), status[s].snd_una, status[s].rcv_nxt,
+                  NEXT_ISS + 1, NEXT_IRS + 1));
+    end else begin
+      expect_that(status[s].state == TCP_SYN_SENT && status[s].snd_una == NEXT_ISS &&
+                  status[s].snd_max == NEXT_ISS, $sformatf(
+                  "%s: state %s, snd_una %08h, snd_max %08h, expected SYN_SENT at %08h", label,
+                  status[s].state.name(), status[s].snd_una, status[s].snd_max, NEXT_ISS));
+    end
+    expect_that(status[s].last_error == ERROR_NONE && losses_seen[s] == 1, $sformatf(
+                "%s: last error %s after %0d loss pulses, expected NONE after 1", label,
+                status[s].last_error.name(), losses_seen[s]));
+
+    // Check the SYN and the RST that were sent
+    expect_that(syns == 1 && syn_seq == NEXT_ISS, $sformatf(
+                "%s: %0d SYNs, the last at %08h, expected 1 at %08h", label, syns, syn_seq,
+                NEXT_ISS));
+    if (draws_rst) begin
+      expect_that(rsts == 1 && rst_seq == expected_rst && !rst_with_ack, $sformatf(
+                  "%s: %0d RSTs, the last at %08h with ACK %b, expected 1 at %08h without ACK",
+                  label, rsts, rst_seq, rst_with_ack, expected_rst));
+    end else begin
+      expect_that(rsts == 0, $sformatf("%s: %0d RSTs, expected none", label, rsts));
+    end
+    expect_that(!want[s].rst && !want[s].syn, $sformatf("%s: RST %b or SYN %b still wanted",
+                                                         label, want[s].rst, want[s].syn));
+  endtask
+
+  // A segment of the previous connection, or the SYN-ACK of the new one, compared from three
+  // cycles before to three cycles after a CONNECT
+  task automatic case_late_segment_at_connect();
+    late_kind_e kind;
+    begin_case("late_segment_at_connect");
+    for (int offset = -3; offset <= 3; offset++) begin
+      $display("  summary at %s", connect_cycle(offset));
+      kind = kind.first();
+      do begin
+        check_late_segment(kind, offset);
+        kind = kind.next();
+      end while (kind != kind.first());
+    end
+    end_case();
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -1953,6 +2182,7 @@ module tmq_oe_session_tb;
     case_short_window_outstanding();
     case_window_fits_head();
     case_ack_meets_commit();
+    case_late_segment_at_connect();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("session unit test failed");
