@@ -743,6 +743,8 @@ package tmq_oe_pkg;
     logic                 acceptable;
     logic                 mss_valid;
     logic [15:0]          mss;
+    // The session was CLOSED when the receive unit matched it, and the frame counts NO_SESSION
+    logic                 closed;
   } segment_summary_t;
 
   // What the receive unit needs of each session to match, trim and place payload

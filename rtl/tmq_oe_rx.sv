@@ -544,7 +544,8 @@ module tmq_oe_rx
           kept: kept_q,
           acceptable: acceptable_q,
           mss_valid: mss_valid,
-          mss: mss
+          mss: mss,
+          closed: closed_q
       };
 
   // Count kept frames and drops by reason. The session unit counts the bytes it commits.

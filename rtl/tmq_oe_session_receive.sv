@@ -116,6 +116,7 @@ module tmq_oe_session_receive
   logic                kept_q;
   logic [        15:0] kept_bytes_q;
   logic                acceptable_q;
+  logic                closed_q;
   logic                ack_above_una_q;
   logic                ack_beyond_q;
   logic                ack_eq_una_q;
@@ -171,6 +172,7 @@ module tmq_oe_session_receive
       kept_q <= summary_i.kept != '0;
       kept_bytes_q <= summary_i.kept;
       acceptable_q <= summary_i.acceptable;
+      closed_q <= summary_i.closed;
       ack_above_una_q <= precedes(snd_una_i, summary_i.ack);
       ack_beyond_q <= precedes(snd_max_i, summary_i.ack);
       ack_eq_una_q <= summary_i.ack == snd_una_i;
@@ -252,9 +254,10 @@ module tmq_oe_session_receive
     time_wait_o    = 1'b0;
 
     if (apply_o) begin
-      if (state_i == TCP_CLOSED || reconnected_i) begin
-        // Answer anything but an RST with an RST. Apply a segment compared before a CONNECT by
-        // these rules too, because the CONNECT replaced the numbers it was compared with.
+      if (state_i == TCP_CLOSED || closed_q || reconnected_i) begin
+        // Answer anything but an RST with an RST. Apply a segment that the receive unit found
+        // for the closed session, or compared before a CONNECT, by these rules too, because a
+        // CONNECT since then replaced the numbers it was compared with.
         if (!flag_rst) begin
           rst_o = 1'b1;
           if (!flag_ack) begin

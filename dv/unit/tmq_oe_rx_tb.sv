@@ -438,6 +438,7 @@ module tmq_oe_rx_tb;
     expected.length     = 16'(length);
     expected.kept       = 16'(kept);
     expected.acceptable = acceptable;
+    expected.closed     = f.closed;
     parse_options(b, expected.mss_valid, expected.mss);
     summaries_checked++;
     check(summary == expected, $sformatf("summary %p, expected %p", summary, expected));
