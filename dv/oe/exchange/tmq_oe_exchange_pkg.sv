@@ -1492,6 +1492,15 @@ package tmq_oe_exchange_pkg;
       return uplink.in_flight() == 0 && downlink.in_flight() == 0 && rx_frames.size() == 0 && !beat_active;
     endfunction
 
+    // No frame is being driven towards the block, and how many wait to be
+    function bit rx_idle();
+      return !beat_active;
+    endfunction
+
+    function int unsigned rx_waiting();
+      return rx_frames.size();
+    endfunction
+
     // The block's receive window as it last gave it, and its next expected byte as acknowledged
     function int unsigned block_window(int s);
       return snd_wnd[s];

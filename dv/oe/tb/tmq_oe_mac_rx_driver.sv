@@ -14,8 +14,13 @@ module tmq_oe_mac_rx_driver (
     output logic          error_o
 );
 
-  // Cycles of the last beat of the newest frame, and of the newest that carried TCP payload
-  longint frame_end_cycle = -1;
+  // Last beat's cycle and TCP sequence, acknowledgment and flags of the newest frame
+  longint      frame_end_cycle = -1;
+  logic [31:0] last_seq;
+  logic [31:0] last_ack;
+  logic [ 7:0] last_flags;
+
+  // Cycle of the last beat of the newest frame that carried TCP payload
   longint payload_end_cycle = -1;
   longint payload_frames = 0;
   longint frames_driven = 0;
@@ -35,7 +40,13 @@ module tmq_oe_mac_rx_driver (
   always @(posedge clk) begin
     if (valid_o) begin
       if (beat_index == 2) total_length = int'({data_o[7:0], data_o[15:8]});
-      if (beat_index == 5) data_offset = 4 * int'(data_o[55:52]);
+      if (beat_index == 4) last_seq[31:16] = {data_o[55:48], data_o[63:56]};
+      if (beat_index == 5) begin
+        data_offset = 4 * int'(data_o[55:52]);
+        last_seq[15:0] = {data_o[7:0], data_o[15:8]};
+        last_ack = {data_o[23:16], data_o[31:24], data_o[39:32], data_o[47:40]};
+        last_flags = data_o[63:56];
+      end
       beat_index++;
       if (last_o) begin
         if (total_length > 20 + data_offset) begin

@@ -139,7 +139,10 @@ module tmq_oe_tb;
       .s_axi_rresp    (rresp)
   );
 
-  logic         axi_start = 1'b1;
+  // Writes queued with u_axi.write_on_start wait for this cycle, so a test can place a handshake
+  longint       axi_hold_until = -1;
+  logic         axi_start;
+  assign axi_start = cycle >= axi_hold_until;
   logic [  1:0] resp_unused;
 
   // Port properties
@@ -337,6 +340,9 @@ module tmq_oe_tb;
 
   always @(negedge rst_ni) reset_scoreboard();
 
+  // Frames towards the block wait between frames until this cycle, so a test can place a last beat
+  longint      rx_hold_until = -1;
+
   // Exchange: each beat taken, then the next receive beat, then its timers, once a cycle
   logic        tx_taken = 1'b0;
   logic [63:0] tx_taken_data;
@@ -361,7 +367,8 @@ module tmq_oe_tb;
     if (exchange != null) begin
       if (tx_taken) exchange.put_tx_beat(tx_taken_data, tx_taken_keep, tx_taken_last, tx_taken_abort);
       tx_taken = 1'b0;
-      valid = exchange.get_rx_beat(data, keep, last, error);
+      if (cycle < rx_hold_until && exchange.rx_idle()) valid = 1'b0;
+      else valid = exchange.get_rx_beat(data, keep, last, error);
       u_rx.drive(valid, data, keep, last, error);
       exchange.tick();
     end
@@ -954,6 +961,7 @@ module tmq_oe_tb;
   `include "tmq_oe_tests_answers.svh"
   `include "tmq_oe_tests_window.svh"
   `include "tmq_oe_tests_resend.svh"
+  `include "tmq_oe_tests_meet.svh"
 
   `undef OE_TEST
 
