@@ -3713,8 +3713,18 @@ that just takes the first message, and an ACK of all earlier bytes applied aroun
 segment's or the FIN's commit. One case reconnects with a new ISS and gives a SYN-ACK, an
 RST-ACK and an ACK of the old ISS + 1, and the SYN-ACK of the new one, from three cycles before
 to three cycles after the CONNECT, while a SYN chosen right after the CONNECT is on its way.
-All 42 cases pass in the simulator and in Verilator with
-assertions on. The unit passes both lint tools and the elaboration check for
+Three more cases play the transmit unit's choice three cycles ahead of each start. The first
+closes the session between a SYN's choice and its start, by ABORT one to five cycles after
+CONNECT and by an RST-ACK or a SYN-ACK of ISS + 1 from one cycle before to two cycles after the
+choice of a SYN retry. It checks that the retransmission timer never runs in CLOSED, or in
+ESTABLISHED with nothing outstanding, for as long as a running timer would need to reach the
+retry limit. The second applies a second segment for a closed session after the first one's RST
+was chosen and before it starts, and both RSTs must go, each with its own sequence number and
+ACK flag. The third owes an RST before a CONNECT while the transmit unit is busy, starts an RST
+chosen in CLOSED one to three cycles after a CONNECT, and owes one for a wrong ACK in SYN_SENT
+before the SYN is chosen. The first SYN must carry identification 0 and go ahead of the RST, and
+the next frame must carry 1. All 45 cases pass in the simulator and in Verilator with assertions
+on. The unit passes both lint tools and the elaboration check for
 latches, loops and undriven nets on its own. Synthesized alone with four sessions at the slow
 corner with the project's constraints, it has 27,789 cells, 5,225 of them registers, and a
 worst setup slack of +522 ps against the 1,739 ps clock before layout. Its worst paths run from

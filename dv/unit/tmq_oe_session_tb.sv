@@ -2137,6 +2137,505 @@ module tmq_oe_session_tb;
     end_case();
   endtask
 
+  // Segments that the transmit stand-in below chose for one session, in order
+  typedef struct packed {
+    segment_kind_e    kind;
+    logic [SEQ_W-1:0] seq;
+    logic             with_ack;
+    logic [SEQ_W-1:0] ack;
+    logic [15:0]      ip_id;
+  } tx_frame_t;
+
+  // Session of the stand-in cases, and an ACK of an earlier connection
+  localparam int CHOICE_SESSION = 0;
+  localparam logic [SEQ_W-1:0] OLD_ACK = 32'h5555_0000;
+
+  // Cycles past a close in which a timer left running would have used up its retries
+  localparam int QUIET_CYCLES = 2 * DIVIDER * (RTO_INITIAL + 2 * RTO_INITIAL + RTO_MAX);
+
+  // Cycles that the stand-in holds a SYN retry, as behind another session's frame
+  localparam int RETRY_HOLD = 2;
+
+  segment_start_t tx_chosen;
+  int             tx_start_at;
+  int             tx_end_at;
+  int             tx_busy_until;
+  bit             tx_timer_seen;
+  tx_frame_t      tx_frames[$];
+
+  // Name a cycle relative to the named one, as connect_cycle does
+  function automatic string relative_cycle(input string base, input int offset);
+    if (offset < 0) begin
+      return $sformatf("%s%0d", base, offset);
+    end
+    if (offset > 0) begin
+      return $sformatf("%s+%0d", base, offset);
+    end
+    return base;
+  endfunction
+
+  function automatic string frame_text(input tx_frame_t frame);
+    segment_kind_e kind;
+    string         text;
+    kind = frame.kind;
+    text = $sformatf("%s at %08h", kind.name(), frame.seq);
+    if (frame.with_ack) begin
+      text = {text, $sformatf(" with ACK %08h", frame.ack)};
+    end
+    return {text, $sformatf(", identification %0d", frame.ip_id)};
+  endfunction
+
+  function automatic string frames_text();
+    string text;
+    text = "";
+    foreach (tx_frames[i]) begin
+      if (i != 0) begin
+        text = {text, "; "};
+      end
+      text = {text, frame_text(tx_frames[i])};
+    end
+    if (tx_frames.size() == 0) begin
+      text = "nothing";
+    end
+    return text;
+  endfunction
+
+  // Start the stand-in with no frame open and the wire taken by other sessions until busy_until
+  task automatic tx_reset(input int first, input int busy_until);
+    tx_chosen = '0;
+    tx_start_at = first - 1;
+    tx_end_at = first - 1;
+    tx_busy_until = busy_until;
+    tx_timer_seen = 1'b0;
+    tx_frames.delete();
+  endtask
+
+  // Drive a command and a summary of CHOICE_SESSION for cycle t, and play the transmit unit:
+  // choice from the wants (RST, SYN, pure ACK) at a free frame boundary, start three cycles
+  // later, commit at c + 8
+  task automatic tx_cycle(input int t, input command_e code, input segment_summary_t segment,
+                          input string label);
+    int        s;
+    tx_frame_t frame;
+    s = CHOICE_SESSION;
+    command_valid = code != COMMAND_NONE;
+    command_session = session_t'(s);
+    command = code;
+    summary = segment;
+    segment_start = t == tx_start_at ? tx_chosen : '0;
+    segment_end = '0;
+    if (t == tx_end_at) begin
+      segment_end.valid = 1'b1;
+      segment_end.session = session_t'(s);
+      segment_end.commit = 1'b1;
+    end
+
+    // Choose once the last frame has ended and the wire is free
+    if (t > tx_end_at && t >= tx_busy_until && (want[s].rst || want[s].syn || want[s].ack)) begin
+      tx_chosen = '0;
+      tx_chosen.valid = 1'b1;
+      tx_chosen.session = session_t'(s);
+      if (want[s].rst) begin
+        tx_chosen.kind = SEGMENT_RST;
+        tx_chosen.seq = want[s].rst_seq;
+        tx_chosen.flags = want[s].rst_with_ack ? FLAG_RST | FLAG_ACK : FLAG_RST;
+      end else if (want[s].syn) begin
+        tx_chosen.kind = SEGMENT_SYN;
+        tx_chosen.seq = want[s].snd_una;
+        tx_chosen.flags = FLAG_SYN;
+      end else begin
+        tx_chosen.kind = SEGMENT_ACK;
+        tx_chosen.seq = want[s].snd_nxt;
+        tx_chosen.flags = FLAG_ACK;
+      end
+      frame.kind = tx_chosen.kind;
+      frame.seq = tx_chosen.seq;
+      frame.with_ack = tx_chosen.flags[TCP_ACK];
+      frame.ack = tx_chosen.kind == SEGMENT_RST ? want[s].rst_ack : want[s].rcv_nxt;
+      frame.ip_id = want[s].ip_id;
+      tx_frames.push_back(frame);
+      tx_start_at = t + 3;
+      tx_end_at = t + 8;
+    end
+    @(negedge clk);
+
+    // Peek at the retransmission timer, which no port shows
+    if (!tx_timer_seen && dut.g_session[CHOICE_SESSION].u_tcp.resend_running &&
+        (status[s].state == TCP_CLOSED ||
+         status[s].state == TCP_ESTABLISHED && status[s].snd_una == status[s].snd_max)) begin
+      tx_timer_seen = 1'b1;
+      expect_that(1'b0, $sformatf(
+                  "%s: retransmission timer running in %s, snd_una %08h, snd_max %08h, cycle %0d",
+                  label, status[s].state.name(), status[s].snd_una, status[s].snd_max, t));
+    end
+  endtask
+
+  task automatic tx_release();
+    command_valid = 1'b0;
+    command = COMMAND_NONE;
+    summary = '0;
+    segment_start = '0;
+    segment_end = '0;
+  endtask
+
+  // Check the count of frames chosen, and one of them. An ip_id below 0 is not checked.
+  task automatic expect_frame_count(input int count, input string label);
+    expect_that(tx_frames.size() == count, $sformatf(
+                "%s: %0d frames (%s), expected %0d", label, tx_frames.size(), frames_text(),
+                count));
+  endtask
+
+  task automatic expect_frame(input int index, input segment_kind_e kind, input seq_t seq,
+                              input bit with_ack, input int ip_id, input string label);
+    tx_frame_t frame;
+    string     expected;
+    expected = $sformatf("%s at %08h", kind.name(), seq);
+    if (with_ack) begin
+      expected = {expected, " with ACK"};
+    end
+    if (ip_id >= 0) begin
+      expected = {expected, $sformatf(", identification %0d", ip_id)};
+    end
+    if (index >= tx_frames.size()) begin
+      expect_that(1'b0, $sformatf("%s: no frame %0d (%s), expected %s", label, index,
+                                  frames_text(), expected));
+      return;
+    end
+    frame = tx_frames[index];
+    expect_that(
+        frame.kind == kind && frame.seq == seq && frame.with_ack == with_ack &&
+            (ip_id < 0 || frame.ip_id == 16'(ip_id)), $sformatf(
+        "%s: frame %0d is %s, expected %s", label, index, frame_text(frame), expected));
+  endtask
+
+  function automatic segment_summary_t closed_segment(input logic [5:0] flags, input seq_t seq,
+                                                      input seq_t ack, input int unsigned length);
+    segment_summary_t segment;
+    segment = '0;
+    segment.valid = 1'b1;
+    segment.session = session_t'(CHOICE_SESSION);
+    segment.flags = flags;
+    segment.seq = seq;
+    segment.ack = ack;
+    segment.window = 16'd600;
+    segment.length = 16'(length);
+    return segment;
+  endfunction
+
+  // ABORT from one to five cycles after CONNECT, around the start of the SYN chosen at CONNECT + 1
+  task automatic check_abort_after_connect(input int delay);
+    int    s;
+    string label;
+    s = CHOICE_SESSION;
+    label = $sformatf("ABORT at %s", connect_cycle(delay));
+    reset_unit();
+    tx_reset(-2, -2);
+    for (int t = -2; t <= QUIET_CYCLES; t++) begin
+      if (t == 0) begin
+        tx_cycle(t, COMMAND_CONNECT, '0, label);
+      end else if (t == delay) begin
+        tx_cycle(t, COMMAND_ABORT, '0, label);
+      end else begin
+        tx_cycle(t, COMMAND_NONE, '0, label);
+      end
+    end
+    tx_release();
+
+    // The SYN still goes, then the RST at snd_nxt, which is the ISS until a SYN-ACK
+    expect_frame_count(2, label);
+    expect_frame(0, SEGMENT_SYN, ISS[s], 1'b0, 0, label);
+    expect_frame(1, SEGMENT_RST, ISS[s], 1'b1, 1, label);
+    expect_that(status[s].state == TCP_CLOSED && status[s].last_error == ERROR_ABORTED &&
+                losses_seen[s] == 1 && alerts_seen[s] == 1, $sformatf(
+                "%s: state %s, last error %s, %0d losses, %0d alerts, expected CLOSED, ABORTED",
+                label, status[s].state.name(), status[s].last_error.name(), losses_seen[s],
+                alerts_seen[s]));
+    expect_that(!want[s].rst && !want[s].syn, $sformatf("%s: RST %b or SYN %b still wanted", label,
+                                                         want[s].rst, want[s].syn));
+  endtask
+
+  // A SYN retry, held two cycles, and an RST-ACK or a SYN-ACK of ISS + 1 compared from one cycle
+  // before to two cycles after the retry's choice
+  task automatic check_syn_retry_meets(input bit establishes, input int offset);
+    int               s;
+    string            label;
+    segment_summary_t answer;
+    segment_summary_t segment;
+    int               choice;
+    int               last;
+    s = CHOICE_SESSION;
+    if (establishes) begin
+      label = "SYN-ACK";
+    end else begin
+      label = "RST-ACK";
+    end
+    label = $sformatf("%s at %s", label, relative_cycle("the retry's choice", offset));
+    reset_unit();
+
+    answer = '0;
+    answer.valid = 1'b1;
+    answer.session = session_t'(s);
+    answer.seq = IRS[s];
+    answer.ack = ISS[s] + 1;
+    if (establishes) begin
+      answer.flags = FLAG_SYN | FLAG_ACK;
+      answer.window = PEER_WINDOW;
+      answer.acceptable = 1'b1;
+    end else begin
+      answer.flags = FLAG_RST | FLAG_ACK;
+    end
+
+    // Run until the retry, then long enough for a leftover timer to use up its retries
+    tx_reset(-2, -2);
+    choice = -1;
+    last = int'(ticks(RTO_INITIAL) + TIMER_SLACK) + 20;
+    for (int t = -2; t <= last; t++) begin
+      if (choice < 0 && tx_frames.size() == 1 && t > tx_end_at && want[s].syn) begin
+        choice = t + RETRY_HOLD;
+        tx_busy_until = choice;
+        last = choice + QUIET_CYCLES;
+      end
+      segment = '0;
+      if (choice >= 0 && t == choice + offset) begin
+        segment = answer;
+      end
+      if (t == 0) begin
+        tx_cycle(t, COMMAND_CONNECT, segment, label);
+      end else begin
+        tx_cycle(t, COMMAND_NONE, segment, label);
+      end
+    end
+    tx_release();
+    expect_that(choice >= 0, $sformatf("%s: no SYN retry", label));
+
+    // Both SYNs go. The RST-ACK closes the session, the SYN-ACK establishes it.
+    expect_frame(0, SEGMENT_SYN, ISS[s], 1'b0, 0, label);
+    expect_frame(1, SEGMENT_SYN, ISS[s], 1'b0, 1, label);
+    if (establishes) begin
+      expect_frame_count(3, label);
+      expect_frame(2, SEGMENT_ACK, ISS[s] + 1, 1'b1, 2, label);
+      expect_that(status[s].state == TCP_ESTABLISHED && status[s].snd_una == ISS[s] + 1 &&
+                  status[s].snd_nxt == ISS[s] + 1 && status[s].snd_max == ISS[s] + 1 &&
+                  status[s].rcv_nxt == IRS[s] + 1, $sformatf(
+                  "%s: state %s, snd_una %08h, snd_nxt %08h, snd_max %08h, rcv_nxt %08h", label,
+                  status[s].state.name(), status[s].snd_una, status[s].snd_nxt,
+                  status[s].snd_max, status[s].rcv_nxt));
+      expect_that(status[s].last_error == ERROR_NONE && losses_seen[s] == 0 &&
+                  !want[s].retransmit, $sformatf(
+                  "%s: last error %s, %0d losses, retransmission %b, expected NONE, 0, 0", label,
+                  status[s].last_error.name(), losses_seen[s], want[s].retransmit));
+    end else begin
+      expect_frame_count(2, label);
+      expect_that(status[s].state == TCP_CLOSED && status[s].last_error == ERROR_RESET &&
+                  losses_seen[s] == 1 && alerts_seen[s] == 1, $sformatf(
+                  "%s: state %s, last error %s, %0d losses, %0d alerts, expected CLOSED, RESET",
+                  label, status[s].state.name(), status[s].last_error.name(), losses_seen[s],
+                  alerts_seen[s]));
+    end
+  endtask
+
+  // A close between the choice of a SYN and its start leaves no retransmission timer
+  task automatic case_syn_start_after_close();
+    begin_case("syn_start_after_close");
+    for (int delay = 1; delay <= 5; delay++) begin
+      $display("  ABORT at %s", connect_cycle(delay));
+      check_abort_after_connect(delay);
+    end
+    for (int offset = -1; offset <= 2; offset++) begin
+      $display("  RST-ACK and SYN-ACK at %s", relative_cycle("the SYN retry's choice", offset));
+      check_syn_retry_meets(1'b0, offset);
+      check_syn_retry_meets(1'b1, offset);
+    end
+    end_case();
+  endtask
+
+  // An RST for a closed session is chosen, and a second segment for it is applied before the
+  // first RST starts. The second acknowledges another number, or has no ACK while the first
+  // acknowledged 0, so that both RSTs go at 0 and differ in the ACK flag.
+  task automatic check_rst_owed_since_chosen(input bit second_with_ack, input int offset);
+    int               s;
+    string            label;
+    segment_summary_t first;
+    segment_summary_t second;
+    seq_t             first_seq;
+    seq_t             second_seq;
+    seq_t             second_ack;
+    s = CHOICE_SESSION;
+    if (second_with_ack) begin
+      first_seq = OLD_ACK;
+      second_seq = OLD_ACK + 32'h40;
+      first = closed_segment(FLAG_ACK, 32'h0000_0100, first_seq, 0);
+      second = closed_segment(FLAG_ACK, 32'h0000_0100, second_seq, 0);
+      label = $sformatf("second ACK at %s", relative_cycle("the choice", offset));
+    end else begin
+      first_seq = '0;
+      second_seq = '0;
+      second_ack = 32'h0000_0208;
+      first = closed_segment(FLAG_ACK, 32'h0000_0100, first_seq, 0);
+      second = closed_segment('0, 32'h0000_0200, '0, 8);
+      label = $sformatf("second without ACK at %s", relative_cycle("the choice", offset));
+    end
+    reset_unit();
+
+    // The first summary at -8, the wire free from 0, where the first RST is chosen
+    tx_reset(-10, 0);
+    for (int t = -10; t <= 30; t++) begin
+      if (t == -8) begin
+        tx_cycle(t, COMMAND_NONE, first, label);
+      end else if (t == offset) begin
+        tx_cycle(t, COMMAND_NONE, second, label);
+      end else begin
+        tx_cycle(t, COMMAND_NONE, '0, label);
+      end
+    end
+    tx_release();
+
+    expect_frame_count(2, label);
+    expect_frame(0, SEGMENT_RST, first_seq, 1'b0, -1, label);
+    expect_frame(1, SEGMENT_RST, second_seq, !second_with_ack, -1, label);
+    if (tx_frames.size() == 2) begin
+      expect_that(tx_frames[1].ip_id == tx_frames[0].ip_id + 16'd1, $sformatf(
+                  "%s: identifications %0d and %0d, expected consecutive", label,
+                  tx_frames[0].ip_id, tx_frames[1].ip_id));
+      if (!second_with_ack) begin
+        expect_that(tx_frames[1].ack == second_ack, $sformatf(
+                    "%s: second RST acknowledges %08h, expected %08h", label, tx_frames[1].ack,
+                    second_ack));
+      end
+    end
+    expect_that(status[s].state == TCP_CLOSED && losses_seen[s] == 0 && !want[s].rst, $sformatf(
+                "%s: state %s, %0d losses, RST %b still wanted", label, status[s].state.name(),
+                losses_seen[s], want[s].rst));
+  endtask
+
+  task automatic case_rst_owed_since_chosen();
+    begin_case("rst_owed_since_chosen");
+    for (int offset = -1; offset <= 2; offset++) begin
+      $display("  second segment at %s", relative_cycle("the first RST's choice", offset));
+      check_rst_owed_since_chosen(1'b1, offset);
+      check_rst_owed_since_chosen(1'b0, offset);
+    end
+    end_case();
+  endtask
+
+  // An RST for the closed session applied one or two cycles before a CONNECT, with the wire
+  // taken by other sessions until the cycle after it
+  task automatic check_rst_before_connect(input int lead);
+    int    s;
+    string label;
+    s = CHOICE_SESSION;
+    label = $sformatf("RST owed at %s", connect_cycle(-lead));
+    reset_unit();
+    tx_reset(-10, 1);
+    for (int t = -10; t <= 24; t++) begin
+      if (t == -lead - 1) begin
+        tx_cycle(t, COMMAND_NONE, closed_segment(FLAG_ACK, 32'h0000_0100, OLD_ACK, 0), label);
+      end else if (t == 0) begin
+        tx_cycle(t, COMMAND_CONNECT, '0, label);
+      end else begin
+        tx_cycle(t, COMMAND_NONE, '0, label);
+      end
+    end
+    tx_release();
+
+    expect_frame_count(2, label);
+    expect_frame(0, SEGMENT_SYN, ISS[s], 1'b0, 0, label);
+    expect_frame(1, SEGMENT_RST, OLD_ACK, 1'b0, 1, label);
+    expect_that(status[s].state == TCP_SYN_SENT && status[s].snd_max == ISS[s] &&
+                status[s].last_error == ERROR_NONE && losses_seen[s] == 0, $sformatf(
+                "%s: state %s, snd_max %08h, last error %s, %0d losses, expected SYN_SENT at %08h",
+                label, status[s].state.name(), status[s].snd_max, status[s].last_error.name(),
+                losses_seen[s], ISS[s]));
+  endtask
+
+  // An RST chosen in CLOSED at 0 that starts one to three cycles after a CONNECT. A SYN-ACK after
+  // the SYN draws the next frame, a pure ACK.
+  task automatic check_rst_chosen_before_connect(input int connect_at);
+    int               s;
+    string            label;
+    segment_summary_t answer;
+    s = CHOICE_SESSION;
+    label = $sformatf("RST start at %s", connect_cycle(3 - connect_at));
+    reset_unit();
+    answer = '0;
+    answer.valid = 1'b1;
+    answer.session = session_t'(s);
+    answer.flags = FLAG_SYN | FLAG_ACK;
+    answer.seq = IRS[s];
+    answer.ack = ISS[s] + 1;
+    answer.window = PEER_WINDOW;
+    answer.acceptable = 1'b1;
+    tx_reset(-10, 0);
+    for (int t = -10; t <= 40; t++) begin
+      if (t == -8) begin
+        tx_cycle(t, COMMAND_NONE, closed_segment(FLAG_ACK, 32'h0000_0100, OLD_ACK, 0), label);
+      end else if (t == connect_at) begin
+        tx_cycle(t, COMMAND_CONNECT, '0, label);
+      end else if (t == 20) begin
+        tx_cycle(t, COMMAND_NONE, answer, label);
+      end else begin
+        tx_cycle(t, COMMAND_NONE, '0, label);
+      end
+    end
+    tx_release();
+
+    expect_frame_count(3, label);
+    expect_frame(0, SEGMENT_RST, OLD_ACK, 1'b0, -1, label);
+    expect_frame(1, SEGMENT_SYN, ISS[s], 1'b0, 0, label);
+    expect_frame(2, SEGMENT_ACK, ISS[s] + 1, 1'b1, 1, label);
+    expect_that(status[s].state == TCP_ESTABLISHED && status[s].last_error == ERROR_NONE &&
+                losses_seen[s] == 0, $sformatf(
+                "%s: state %s, last error %s, %0d losses, expected ESTABLISHED", label,
+                status[s].state.name(), status[s].last_error.name(), losses_seen[s]));
+  endtask
+
+  // An ACK of a wrong number compared in SYN_SENT while the wire is taken until CONNECT + 6
+  task automatic check_wrong_ack_before_syn(input int offset);
+    int    s;
+    string label;
+    seq_t  wrong;
+    s = CHOICE_SESSION;
+    wrong = ISS[s] + 9;
+    label = $sformatf("wrong ACK at %s", connect_cycle(offset));
+    reset_unit();
+    tx_reset(-2, 6);
+    for (int t = -2; t <= 28; t++) begin
+      if (t == 0) begin
+        tx_cycle(t, COMMAND_CONNECT, '0, label);
+      end else if (t == offset) begin
+        tx_cycle(t, COMMAND_NONE, closed_segment(FLAG_ACK, 32'h0000_0100, wrong, 0), label);
+      end else begin
+        tx_cycle(t, COMMAND_NONE, '0, label);
+      end
+    end
+    tx_release();
+
+    expect_frame_count(2, label);
+    expect_frame(0, SEGMENT_SYN, ISS[s], 1'b0, 0, label);
+    expect_frame(1, SEGMENT_RST, wrong, 1'b0, 1, label);
+    expect_that(status[s].state == TCP_SYN_SENT && status[s].last_error == ERROR_NONE, $sformatf(
+                "%s: state %s, last error %s, expected SYN_SENT, NONE", label,
+                status[s].state.name(), status[s].last_error.name()));
+  endtask
+
+  // RSTs owed around a CONNECT go after the first SYN, which carries identification 0
+  task automatic case_rst_across_connect();
+    begin_case("rst_across_connect");
+    for (int lead = 1; lead <= 2; lead++) begin
+      $display("  RST owed at %s, wire busy", connect_cycle(-lead));
+      check_rst_before_connect(lead);
+    end
+    for (int connect_at = 0; connect_at <= 2; connect_at++) begin
+      $display("  RST chosen in CLOSED, started at %s", connect_cycle(3 - connect_at));
+      check_rst_chosen_before_connect(connect_at);
+    end
+    for (int offset = 1; offset <= 3; offset++) begin
+      $display("  wrong ACK at %s, wire busy", connect_cycle(offset));
+      check_wrong_ack_before_syn(offset);
+    end
+    end_case();
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -2183,6 +2682,9 @@ module tmq_oe_session_tb;
     case_window_fits_head();
     case_ack_meets_commit();
     case_late_segment_at_connect();
+    case_syn_start_after_close();
+    case_rst_owed_since_chosen();
+    case_rst_across_connect();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("session unit test failed");
