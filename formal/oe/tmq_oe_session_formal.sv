@@ -199,10 +199,7 @@ module tmq_oe_session_formal
     end
     if (command_valid_in) begin
       unique case (command_in)
-        COMMAND_CONNECT: begin
-          assume (status.state == TCP_CLOSED && !status.sweep_running);
-          assume (summary_gap_q == '0 && !summary_in.valid);
-        end
+        COMMAND_CONNECT: assume (status.state == TCP_CLOSED && !status.sweep_running);
         COMMAND_CLOSE: assume (status.state == TCP_ESTABLISHED || status.state == TCP_CLOSE_WAIT);
         COMMAND_ABORT: assume (status.state != TCP_CLOSED);
         COMMAND_ORDERS_ON, COMMAND_ORDERS_OFF: assume (status.state == TCP_ESTABLISHED);
