@@ -306,6 +306,7 @@ module tmq_oe_session_tcp
   // The first SYN of a connection carries identification 0, so it goes ahead of any RST, and a
   // frame started before it was chosen before the CONNECT and keeps the old connection's count
   assign first_syn_owed = state_q == TCP_SYN_SENT && syn_owed_q && retries_q == '0;
+
   assign first_bytes = first_message_bytes(tx_status_i, global_cfg_i.speculation_enable);
 
   // The window is closed while it holds no whole word, or while nothing is outstanding and it
