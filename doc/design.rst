@@ -2518,11 +2518,10 @@ ports.
    * - ``tmq_oe_config``
      - AXI4-Lite registers, commands, counters, interrupt
 
-Synthesis of the whole block at the slow corner (``make synth-oe``) gives 201,033 cells, 40,328
-of them registers, and 48,068 um2 with the RAM macros. Its layout estimate is 1,335 ps against
-the 1,739 ps period. Before repair, one path misses by 12.8 ps: from the request port through the
-orders unit's verdict-wait flag and the configuration unit's command check into a session's
-heartbeat timer.
+Synthesis of the whole block at the slow corner (``make synth-oe``) gives 207,536 cells, 40,284
+of them registers, and 48,715 um2 with the RAM macros. Its layout estimate is 1,435 ps against
+the 1,739 ps period. Before repair, paths from the request port (``req_i``) into the sessions'
+timers miss by up to 21.2 ps.
 
 The top (``tmq_oe_top``) joins the eight units below and synchronizes the reset with
 ``tmq_reset_sync``. It gates the request and verdict readies and the ack, fill and transmit
@@ -3135,7 +3134,7 @@ The two runs of ``make model`` gave these figures, each checker on two threads.
    * - ``tmq_oe_messages``
      - 3,953,736
      - 12,540,473
-     - 69 s
+     - 79 s
    * - ``tmq_oe_transmit``
      - 494,800
      - 19,925,577
@@ -3515,7 +3514,12 @@ cycle holds the summary for one cycle. Summaries must come at least four cycles 
 back-to-back minimum frames always are. A commit between the compare and the apply moves
 snd_max past the compared value, so an ACK that then equals the old snd_max neither stops the
 retransmission timer nor counts as the FIN's acknowledgment, and the timer reloads for the
-segment just committed.
+segment just committed. A CONNECT in the compare's cycle or before the apply replaces every
+number the segment was compared with. Such a segment met the session in CLOSED, because CONNECT
+is taken only there, so it is applied by the CLOSED rules, which read only the segment's own
+fields. So is a summary with ``closed`` set, which the receive unit counted NO_SESSION before a
+CONNECT that the session took since. CONNECT loads ISS + 1 together with snd_una, so a segment
+compared in the first cycle of SYN_SENT already meets the new ISS.
 
 The session takes the ACK and window of a payload segment that starts beyond rcv_nxt inside the
 advertised window, although the receive unit marks it not acceptable, and owes an ACK for it.
@@ -3546,7 +3550,8 @@ cycle T shows in the wants from T + 1.
    * - ``rst``
      - An RST is owed: ABORT, the retry limit, a FIN_WAIT_2 timeout or a protocol error (at
        snd_nxt with ACK of rcv_nxt), a wrong ACK in SYN_SENT (at the ACK, without ACK), or a
-       segment for a closed session
+       segment for a closed session. It is held while the first SYN of a connection has not
+       started, so that the SYN carries identification 0.
    * - ``syn``
      - SYN_SENT, at CONNECT and at each SYN timeout below the retry limit
    * - ``ack``
@@ -3587,7 +3592,8 @@ N ticks, and a load of 0 expires at the first tick. Each session has four timers
    * - Timer
      - Use
    * - Retransmission
-     - The SYN timer in SYN_SENT, loaded at each SYN's start. The retransmission timer while
+     - The SYN timer in SYN_SENT, loaded at each SYN's start that finds the session still in
+       SYN_SENT. The retransmission timer while
        data or a FIN is outstanding. The TIME_WAIT and FIN_WAIT_2 timers, loaded with the
        TIME_WAIT setting, since nothing is outstanding in those states.
    * - Delayed ACK
@@ -3626,7 +3632,11 @@ decoder to have consumed every committed byte or to report the session idle (a p
 at the end is never decoded), unless the end was a protocol error. It then pulses
 ``sweep_request_o``, waits for ``sweep_busy_i`` to fall, clears STATE bit 5 and pulses the
 alert. CONNECT pulses ``decode_start_o`` and clears the identification counter, the last error
-and the session's retransmission count.
+and the session's retransmission count. It keeps an owed RST. Every segment start steps the
+identification counter, except a start of another kind before the first SYN of the connection,
+which the transmit unit chose before the CONNECT with the old count. An RST's start clears the
+owed RST only if the RST owed is still the one started, because another can be owed between the
+transmit unit's choice and the start.
 
 Ports
 ^^^^^
@@ -3726,9 +3736,10 @@ before the SYN is chosen. The first SYN must carry identification 0 and go ahead
 the next frame must carry 1. All 45 cases pass in the simulator and in Verilator with assertions
 on. The unit passes both lint tools and the elaboration check for
 latches, loops and undriven nets on its own. Synthesized alone with four sessions at the slow
-corner with the project's constraints, it has 27,789 cells, 5,225 of them registers, and a
-worst setup slack of +522 ps against the 1,739 ps clock before layout. Its worst paths run from
-the summary input into the receive unit's sequence sums. It has not been placed and routed.
+corner with the project's constraints, it has 28,135 cells, 5,105 of them registers, and a
+worst setup slack of +512 ps against the 1,739 ps clock before layout. Its worst paths run from
+the MSS register and the summary input into the receive unit's negotiated MSS and reply
+acknowledgment number. It has not been placed and routed.
 
 Order-entry receive
 ~~~~~~~~~~~~~~~~~~~
@@ -3892,7 +3903,8 @@ Decisions beyond the specification
 * Every segment's summary carries the MSS option found in its list, although only the
   SYN-ACK's is used. Without one ``mss_valid`` is low and ``mss`` is 0.
 * A segment for a CLOSED session that passes every other check gives a summary with 0 kept bytes
-  and counts as NO_SESSION. With the MAC error flag it counts as NO_SESSION and gives no summary.
+  and ``closed`` set, and counts as NO_SESSION. With the MAC error flag it counts as NO_SESSION
+  and gives no summary.
 
 Verification
 ^^^^^^^^^^^^

@@ -3716,9 +3716,9 @@ messages inside the payload are little-endian.
      - 40 + payload bytes, or 44 for a SYN
    * - 18 to 19
      - Identification
-     - The session's frame counter, which counts every frame that the block starts for the
-       session, aborted frames and RSTs included. CONNECT sets it to 0, so the first SYN of a
-       connection carries 0.
+     - The session's frame counter, which counts every frame that the block picks for the
+       session, aborted frames and RSTs included. CONNECT sets it to 0, and the first SYN of a
+       connection is picked ahead of any RST, so it carries 0.
    * - 20 to 21
      - Flags, fragment offset
      - 0x4000 (DF)
@@ -3976,9 +3976,9 @@ of 8.
 
 At each frame boundary the block picks one segment, in this order of priority: an RST, a SYN, an
 owed pure ACK, a retransmission, a FIN, new data (round robin over the sessions with new data to
-send), a heartbeat, a window probe. The next frame may start in the cycle after the last beat of
-the previous one has been taken or in the cycle after that, so there is at most one idle cycle
-between frames.
+send), a heartbeat, a window probe. A session's RST waits until the first SYN after a CONNECT
+has been picked. The next frame may start in the cycle after the last beat of the previous one
+has been taken or in the cycle after that, so there is at most one idle cycle between frames.
 
 New data
 ^^^^^^^^
@@ -4055,6 +4055,9 @@ does not allow is refused with SLVERR and does nothing.
      - ORDERS_ON is cleared, and the session's queued order messages are removed and answered
        SESSION_DOWN (`Send queues and segments`_)
 
+A SYN that the block had already picked when an ABORT is taken is still sent, ahead of the
+ABORT's RST, and starts no timer.
+
 Segment processing
 ^^^^^^^^^^^^^^^^^^
 
@@ -4065,7 +4068,10 @@ the window, and a segment with no payload and no FIN is acceptable when rcv_nxt 
 number < rcv_nxt + window (its sequence number equal to rcv_nxt when the window is 0). A payload
 segment that starts beyond rcv_nxt inside the window is not acceptable, but its ACK and window
 fields are still processed before it is dropped and answered with an ACK. Pure ACKs and RSTs that
-the block sends carry snd_nxt as their sequence number unless the table says otherwise.
+the block sends carry snd_nxt as their sequence number unless the table says otherwise. A command
+and a received segment of one session that arrive within a few cycles of each other take effect
+as if one came first, and either order can occur. A segment that arrived while the session was
+CLOSED is processed by the CLOSED row even if a CONNECT is taken before it is processed.
 
 .. list-table::
    :header-rows: 1

@@ -342,13 +342,13 @@ and each names the make target that measured it.
 | Requests taken while the session queues have room | one a cycle | 64 requests over 4 sessions in 64 cycles (`oe_target_request_rate`), 24 in 24 cycles with the verdict port on (`oe_review_o6`) | `make test` |
 | Transmit | back-to-back new-data frames with at most one idle cycle, full MSS segments when messages wait | one idle cycle at most between new-data frames, 28 waiting NEWs in one segment (`oe_review_o7`) | `make test` |
 | Receive | one beat a cycle, back-to-back minimum frames, nothing dropped | 300 back-to-back minimum frames taken at one beat a cycle with none dropped, in the receive unit's bench (`tmq_oe_rx_tb`); no top-level test measures it | `make test` |
-| Acks, fills and committed messages against the reference and exchange models | exact | every ack and fill per side, and every message each session committed, in 97 top-level runs (directed, TCP, small windows with lost updates, the design review's cases O1 to O11, the protocol models' two cases, random on fixed seeds with network faults and small changing windows) and in the chain of engine, gate and this block (`tmq_oe_chain_tb`) | `make test` |
-| Clock at the slow corner | 575 MHz (1,739 ps) | 1,364 ps by the layout estimate, worst slack before repair +7.1 ps | `make synth-oe` |
-| Cells and area | | 210,015 cells (40,403 registers), 49,013 um2 with the RAM macros | `make synth-oe` |
-| Line and branch coverage of the RTL | 90%, and the test plan's cover points | lines 3,290 of 3,363 (97.8%), branches 1,132 of 1,170 (96.8%), with five exclusions, each with its reason in `lint/verilator.vlt`; the 60 bins of the test plan's cover points each hit | `make coverage` |
+| Acks, fills and committed messages against the reference and exchange models | exact | every ack and fill per side, and every message each session committed, in 99 top-level runs (directed, TCP, small windows with lost updates, commands and reconnections meeting received segments, the design review's cases O1 to O11, the protocol models' two cases, random on fixed seeds with network faults and small changing windows) and in the chain of engine, gate and this block (`tmq_oe_chain_tb`) | `make test` |
+| Clock at the slow corner | 575 MHz (1,739 ps) | 1,435 ps by the layout estimate, worst slack before repair -21.2 ps (known issues) | `make synth-oe` |
+| Cells and area | | 207,536 cells (40,284 registers), 48,715 um2 with the RAM macros | `make synth-oe` |
+| Line and branch coverage of the RTL | 90%, and the test plan's cover points | lines 3,300 of 3,367 (98.0%), branches 1,138 of 1,174 (96.9%), with five exclusions, each with its reason in `lint/verilator.vlt`; the 60 bins of the test plan's cover points each hit | `make coverage` |
 | Mutants caught | 30 of 30, at most two waived | 30 rows over seven units (the rings drew none), 15 control and 15 data: 25 killed, 4 proved equivalent, none waived, and row 120 surviving without a closed proof (known issues) | `make mutants` |
 | Formal proofs | one answer per request, one request in flight per side, snd_max moves only at a commit and by its length, no overflow | all seven pass: at most one answer per request (bounded, depth 12), one request in flight per side (bounded, depth 22), snd_max (depth 24), report FIFO (depth 24), send queues (depth 14), transmit ring (depth 24), software receive FIFO (unbounded). Each property also runs as concurrent assertions in every top-level test. | `make formal` |
-| Protocol models | | messages model 3,953,736 states in 69 s, transmit pipeline model 494,800 states in 105 s, no error | `make model` |
+| Protocol models | | messages model 3,953,736 states in 79 s, transmit pipeline model 494,800 states in 105 s, no error | `make model` |
 
 ## Known issues
 
@@ -378,7 +378,8 @@ and each names the make target that measured it.
 | No order-entry test drives an exchange's own CANCELED that crosses the commit of the side's CANCEL within a few cycles, or one that arrives after the CANCEL's reject verdict but before its removal reaches the order table. | The reference model decides whether a CANCEL was sent at its frame's end, so such a race can be judged differently by the model and the block. |
 | The order-entry testbench counts a window update (cover bin `window_update`) against the MSS register, not the session's MSS. | The cover module reads the register, while the rule of the interface specification names the session's MSS, which a peer's smaller MSS option lowers. |
 | The order-entry exchange model checks new data against the largest window edge it has ever offered, so it would not catch new data sent past a window that has since shrunk. | The specification sends new data only within the window last taken from the peer. The window tests (`oe_window_below_message_update_lost` and the three beside it) check that bound themselves, and no other test does. |
-| A segment summary of a closed order-entry session that is compared in the cycle before a CONNECT is applied after it, with the SYN_SENT rules and numbers of the old connection. In a bench run with a changed ISS the session went to ESTABLISHED at sequence 1 and sent no SYN, where the specification asks for an RST and then a SYN at the new ISS. | It needs a segment for the closed session in the cycle just before CONNECT and a changed ISS. No test drives it, and the receive stage is unchanged. |
+| Before repair, synthesis of the order-entry engine reports -21.2 ps from the request port (`req_i`) into a session's retransmission timer, and -14.1 ps into another session's delayed-ACK timer (`make synth-oe`). | The paths start after the port's input budget of 347.8 ps. The layout estimate, which buffers such paths, gives 1,435 ps against the 1,739 ps clock, and the engine is not laid out yet. |
+| An order-entry session holds one owed RST. A second RST owed before the first is picked replaces it, so while the transmit unit serves other sessions an ABORT's RST can be replaced by the answer to a segment applied in CLOSED, and of two segments for a closed session only the last is answered. | An RST owed since the started one was picked is kept (`rst_owed_since_chosen` in the session unit's testbench), but no test fills the slot twice before a pick. |
 | The interface specification does not say where a software message (SW_SEND) lands in a session's queue relative to order requests still inside the orders pipeline. | `oe_small_windows_random` keeps requests 16 cycles away from a SEND, so no test depends on the order. |
 | `oe_small_windows_random` leaves the exchange's own cancels off. | The reference model applies answers only once they are acknowledged, so it cannot tell whether an exchange's CANCELED came before or after the CANCEL went out. |
 | The order-entry answer proof shows at most one answer per request, bounded at depth 12 at one instrument, and not that every request is answered. | The solver's time grows about fourfold a step past step 10. The top-level tests check that every request gets exactly one answer. |
