@@ -301,8 +301,8 @@
   // and offer the command
   task automatic meet_place(input logic [31:0] command, input int offset, output longint handshake,
                              output int ticket);
-    handshake = cycle + MEET_LEAD;
-    rx_hold_until = handshake + offset - MEET_BEATS + 1;
+    handshake = cycle + longint'(MEET_LEAD);
+    rx_hold_until = handshake + longint'(offset) - longint'(MEET_BEATS) + 1;
     meet_write_at(session_address(0, SESSION_COMMAND), command, handshake - meet_axi_latency,
                    ticket);
   endtask

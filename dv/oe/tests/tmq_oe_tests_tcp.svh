@@ -660,7 +660,7 @@
     frame = late_frame(kind, peer_iss, previous_iss + 32'd1);
     beats = (frame.size() + 7) / 8;
     lead = int'(latency) + offset - (beats - 1);
-    write_at = cycle + 4 + (lead < 0 ? -lead : 0);
+    write_at = cycle + 4 + (lead < 0 ? -longint'(lead) : longint'(0));
     frame_at = write_at + longint'(lead);
 
     late_wait_cycle(frame_at < write_at ? frame_at : write_at);
