@@ -792,11 +792,9 @@
                                 order > 0 ? "met in CLOSED" : "met in SYN_SENT"), order);
   endtask
 
-  // Sweep every part and list what failed
-  task automatic test_commands_meet_segments();
-    string       parts;
-    logic [31:0] commands[] = '{COMMAND_ABORT, COMMAND_CLOSE, COMMAND_ORDERS_ON, COMMAND_ORDERS_OFF};
-    if (!$value$plusargs("MEET_PARTS=%s", parts)) parts = "abc";
+  // Sweep one part and list what failed: a command against every segment kind, CONNECT followed
+  // by a command, or CONNECT against old segments
+  task automatic meet_sweep(input string part, input logic [31:0] command = COMMAND_ABORT);
     watchdog(40_000_000);
     setup_block();
     tcp_timers(MEET_RTO);
@@ -806,41 +804,35 @@
     exchange.ack_delay = 1_000_000;
     meet_calibrate();
 
-    foreach (parts[p]) begin
-      if (parts[p] == "a") begin
-        write_ok(session_address(0, SESSION_ISS), BLOCK_ISS_BASE);
-        foreach (commands[c]) begin
-          for (int kind = MEET_ACK; kind <= MEET_SYN; kind++) begin
-            for (int outstanding = 1; outstanding >= 0; outstanding--) begin
-              for (int offset = -MEET_OFFSET; offset <= MEET_OFFSET; offset++) begin
-                meet_command_attempt(commands[c], meet_kind_e'(kind), outstanding[0], offset);
-              end
-            end
-          end
-        end
-      end
-      if (parts[p] == "b") begin
-        write_ok(ADDR_RTO_INITIAL, 32'(TCP_RTO));
-        write_ok(ADDR_RTO_MAX, 32'(4 * TCP_RTO));
-        for (int answering = 0; answering < 2; answering++) begin
-          for (int gap = 1; gap <= 10; gap++) begin
-            meet_connect_then(COMMAND_ABORT, answering[0], gap);
-            meet_connect_then(COMMAND_CLOSE, answering[0], gap);
-          end
-        end
-        exchange.ignore_syns[0] = 0;
-        for (int offset = -MEET_OFFSET; offset <= MEET_OFFSET; offset++) begin
-          meet_connect_meets_answer(COMMAND_ABORT, offset);
-          meet_connect_meets_answer(COMMAND_CLOSE, offset);
-        end
-        write_ok(ADDR_RTO_INITIAL, 32'(MEET_RTO));
-        write_ok(ADDR_RTO_MAX, 32'(4 * MEET_RTO));
-      end
-      if (parts[p] == "c") begin
-        for (int kind = MEET_OLD_ACK; kind <= MEET_OLD_SYN; kind++) begin
+    if (part == "command") begin
+      write_ok(session_address(0, SESSION_ISS), BLOCK_ISS_BASE);
+      for (int kind = MEET_ACK; kind <= MEET_SYN; kind++) begin
+        for (int outstanding = 1; outstanding >= 0; outstanding--) begin
           for (int offset = -MEET_OFFSET; offset <= MEET_OFFSET; offset++) begin
-            meet_old_segment(meet_old_e'(kind), offset);
+            meet_command_attempt(command, meet_kind_e'(kind), outstanding[0], offset);
           end
+        end
+      end
+    end
+    if (part == "connect_then") begin
+      write_ok(ADDR_RTO_INITIAL, 32'(TCP_RTO));
+      write_ok(ADDR_RTO_MAX, 32'(4 * TCP_RTO));
+      for (int answering = 0; answering < 2; answering++) begin
+        for (int gap = 1; gap <= 10; gap++) begin
+          meet_connect_then(COMMAND_ABORT, answering[0], gap);
+          meet_connect_then(COMMAND_CLOSE, answering[0], gap);
+        end
+      end
+      exchange.ignore_syns[0] = 0;
+      for (int offset = -MEET_OFFSET; offset <= MEET_OFFSET; offset++) begin
+        meet_connect_meets_answer(COMMAND_ABORT, offset);
+        meet_connect_meets_answer(COMMAND_CLOSE, offset);
+      end
+    end
+    if (part == "old") begin
+      for (int kind = MEET_OLD_ACK; kind <= MEET_OLD_SYN; kind++) begin
+        for (int offset = -MEET_OFFSET; offset <= MEET_OFFSET; offset++) begin
+          meet_old_segment(meet_old_e'(kind), offset);
         end
       end
     end
@@ -854,4 +846,34 @@
                    meet_attempts, meet_failed, meet_refused, meet_segment_first, meet_command_first));
     foreach (meet_failures[k]) note($sformatf("meet: failed: %s", meet_failures[k]));
   endtask
-  `OE_TEST("oe_commands_meet_segments", test_commands_meet_segments)
+
+  // One test a part, so that the parts run side by side
+  task automatic test_abort_meets_segments();
+    meet_sweep("command", COMMAND_ABORT);
+  endtask
+  `OE_TEST("oe_abort_meets_segments", test_abort_meets_segments)
+
+  task automatic test_close_meets_segments();
+    meet_sweep("command", COMMAND_CLOSE);
+  endtask
+  `OE_TEST("oe_close_meets_segments", test_close_meets_segments)
+
+  task automatic test_orders_on_meets_segments();
+    meet_sweep("command", COMMAND_ORDERS_ON);
+  endtask
+  `OE_TEST("oe_orders_on_meets_segments", test_orders_on_meets_segments)
+
+  task automatic test_orders_off_meets_segments();
+    meet_sweep("command", COMMAND_ORDERS_OFF);
+  endtask
+  `OE_TEST("oe_orders_off_meets_segments", test_orders_off_meets_segments)
+
+  task automatic test_connect_then_command();
+    meet_sweep("connect_then");
+  endtask
+  `OE_TEST("oe_connect_then_command", test_connect_then_command)
+
+  task automatic test_connect_meets_old_segments();
+    meet_sweep("old");
+  endtask
+  `OE_TEST("oe_connect_meets_old_segments", test_connect_meets_old_segments)

@@ -342,7 +342,7 @@ and each names the make target that measured it.
 | Requests taken while the session queues have room | one a cycle | 64 requests over 4 sessions in 64 cycles (`oe_target_request_rate`), 24 in 24 cycles with the verdict port on (`oe_review_o6`) | `make test` |
 | Transmit | back-to-back new-data frames with at most one idle cycle, full MSS segments when messages wait | one idle cycle at most between new-data frames, 28 waiting NEWs in one segment (`oe_review_o7`) | `make test` |
 | Receive | one beat a cycle, back-to-back minimum frames, nothing dropped | 300 back-to-back minimum frames taken at one beat a cycle with none dropped, in the receive unit's bench (`tmq_oe_rx_tb`); no top-level test measures it | `make test` |
-| Acks, fills and committed messages against the reference and exchange models | exact | every ack and fill per side, and every message each session committed, in 99 top-level runs (directed, TCP, small windows with lost updates, commands and reconnections meeting received segments, the design review's cases O1 to O11, the protocol models' two cases, random on fixed seeds with network faults and small changing windows) and in the chain of engine, gate and this block (`tmq_oe_chain_tb`) | `make test` |
+| Acks, fills and committed messages against the reference and exchange models | exact | every ack and fill per side, and every message each session committed, in 104 top-level runs (directed, TCP, small windows with lost updates, commands and reconnections meeting received segments, the design review's cases O1 to O11, the protocol models' two cases, random on fixed seeds with network faults and small changing windows) and in the chain of engine, gate and this block (`tmq_oe_chain_tb`) | `make test` |
 | Clock at the slow corner | 575 MHz (1,739 ps) | 1,435 ps by the layout estimate, worst slack before repair -21.2 ps (known issues) | `make synth-oe` |
 | Cells and area | | 207,536 cells (40,284 registers), 48,715 um2 with the RAM macros | `make synth-oe` |
 | Line and branch coverage of the RTL | 90%, and the test plan's cover points | lines 3,300 of 3,367 (98.0%), branches 1,138 of 1,174 (96.9%), with five exclusions, each with its reason in `lint/verilator.vlt`; the 60 bins of the test plan's cover points each hit | `make coverage` |
