@@ -1908,6 +1908,189 @@ module tmq_oe_session_tb;
     end_case();
   endtask
 
+  // Segments that the transmit stand-in below chose for one session, in order
+  typedef struct packed {
+    segment_kind_e    kind;
+    logic [SEQ_W-1:0] seq;
+    logic             with_ack;
+    logic [SEQ_W-1:0] ack;
+    logic [15:0]      ip_id;
+  } tx_frame_t;
+
+  // Session of the stand-in cases, and an ACK of an earlier connection
+  localparam int CHOICE_SESSION = 0;
+  localparam logic [SEQ_W-1:0] OLD_ACK = 32'h5555_0000;
+
+  // Cycles past a close in which a timer left running would have used up its retries
+  localparam int QUIET_CYCLES = 2 * DIVIDER * (RTO_INITIAL + 2 * RTO_INITIAL + RTO_MAX);
+
+  // Cycles that the stand-in holds a SYN retry, as behind another session's frame
+  localparam int RETRY_HOLD = 2;
+
+  segment_start_t tx_chosen;
+  int             tx_session;
+  int             tx_start_at;
+  int             tx_end_at;
+  int             tx_busy_until;
+  bit             tx_timer_seen;
+  tx_frame_t      tx_frames[$];
+
+  // Name a cycle relative to the named one. Each text is built apart, because a ternary of
+  // string literals is formatted with padding by Verilator.
+  function automatic string relative_cycle(input string base, input int offset);
+    if (offset < 0) begin
+      return $sformatf("%s%0d", base, offset);
+    end
+    if (offset > 0) begin
+      return $sformatf("%s+%0d", base, offset);
+    end
+    return base;
+  endfunction
+
+  function automatic string frame_text(input tx_frame_t frame);
+    segment_kind_e kind;
+    string         text;
+    kind = frame.kind;
+    text = $sformatf("%s at %08h", kind.name(), frame.seq);
+    if (frame.with_ack) begin
+      text = {text, $sformatf(" with ACK %08h", frame.ack)};
+    end
+    return {text, $sformatf(", identification %0d", frame.ip_id)};
+  endfunction
+
+  function automatic string frames_text();
+    string text;
+    text = "";
+    foreach (tx_frames[i]) begin
+      if (i != 0) begin
+        text = {text, "; "};
+      end
+      text = {text, frame_text(tx_frames[i])};
+    end
+    if (tx_frames.size() == 0) begin
+      text = "nothing";
+    end
+    return text;
+  endfunction
+
+  // Retransmission timer of each session, which no port shows
+  logic [SESSIONS-1:0] resend_running;
+
+  for (genvar g = 0; g < SESSIONS; g++) begin : g_resend_peek
+    assign resend_running[g] = dut.g_session[g].u_tcp.resend_running;
+  end
+
+  // Start the stand-in for a session with no frame open and the wire taken by other sessions
+  // until busy_until
+  task automatic tx_reset(input int first, input int busy_until,
+                          input int session = CHOICE_SESSION);
+    tx_chosen = '0;
+    tx_session = session;
+    tx_start_at = first - 1;
+    tx_end_at = first - 1;
+    tx_busy_until = busy_until;
+    tx_timer_seen = 1'b0;
+    tx_frames.delete();
+  endtask
+
+  // Drive a command and a summary of the stand-in's session for cycle t, and play the transmit
+  // unit: choice from the wants (RST, SYN, pure ACK) at a free frame boundary, start three cycles
+  // later, commit at c + 8
+  task automatic tx_cycle(input int t, input command_e code, input segment_summary_t segment,
+                          input string label);
+    int        s;
+    tx_frame_t frame;
+    s = tx_session;
+    command_valid = code != COMMAND_NONE;
+    command_session = session_t'(s);
+    command = code;
+    summary = segment;
+    segment_start = t == tx_start_at ? tx_chosen : '0;
+    segment_end = '0;
+    if (t == tx_end_at) begin
+      segment_end.valid = 1'b1;
+      segment_end.session = session_t'(s);
+      segment_end.commit = 1'b1;
+    end
+
+    // Choose once the last frame has ended and the wire is free
+    if (t > tx_end_at && t >= tx_busy_until && (want[s].rst || want[s].syn || want[s].ack)) begin
+      tx_chosen = '0;
+      tx_chosen.valid = 1'b1;
+      tx_chosen.session = session_t'(s);
+      if (want[s].rst) begin
+        tx_chosen.kind = SEGMENT_RST;
+        tx_chosen.seq = want[s].rst_seq;
+        tx_chosen.flags = want[s].rst_with_ack ? FLAG_RST | FLAG_ACK : FLAG_RST;
+      end else if (want[s].syn) begin
+        tx_chosen.kind = SEGMENT_SYN;
+        tx_chosen.seq = want[s].snd_una;
+        tx_chosen.flags = FLAG_SYN;
+      end else begin
+        tx_chosen.kind = SEGMENT_ACK;
+        tx_chosen.seq = want[s].snd_nxt;
+        tx_chosen.flags = FLAG_ACK;
+      end
+      frame.kind = tx_chosen.kind;
+      frame.seq = tx_chosen.seq;
+      frame.with_ack = tx_chosen.flags[TCP_ACK];
+      frame.ack = tx_chosen.kind == SEGMENT_RST ? want[s].rst_ack : want[s].rcv_nxt;
+      frame.ip_id = want[s].ip_id;
+      tx_frames.push_back(frame);
+      tx_start_at = t + 3;
+      tx_end_at = t + 8;
+    end
+    @(negedge clk);
+
+    // Peek at the retransmission timer
+    if (!tx_timer_seen && resend_running[s] &&
+        (status[s].state == TCP_CLOSED ||
+         status[s].state == TCP_ESTABLISHED && status[s].snd_una == status[s].snd_max)) begin
+      tx_timer_seen = 1'b1;
+      expect_that(1'b0, $sformatf(
+                  "%s: retransmission timer running in %s, snd_una %08h, snd_max %08h, cycle %0d",
+                  label, status[s].state.name(), status[s].snd_una, status[s].snd_max, t));
+    end
+  endtask
+
+  task automatic tx_release();
+    command_valid = 1'b0;
+    command = COMMAND_NONE;
+    summary = '0;
+    segment_start = '0;
+    segment_end = '0;
+  endtask
+
+  // Check the count of frames chosen, and one of them. An ip_id below 0 is not checked.
+  task automatic expect_frame_count(input int count, input string label);
+    expect_that(tx_frames.size() == count, $sformatf(
+                "%s: %0d frames (%s), expected %0d", label, tx_frames.size(), frames_text(),
+                count));
+  endtask
+
+  task automatic expect_frame(input int index, input segment_kind_e kind, input seq_t seq,
+                              input bit with_ack, input int ip_id, input string label);
+    tx_frame_t frame;
+    string     expected;
+    expected = $sformatf("%s at %08h", kind.name(), seq);
+    if (with_ack) begin
+      expected = {expected, " with ACK"};
+    end
+    if (ip_id >= 0) begin
+      expected = {expected, $sformatf(", identification %0d", ip_id)};
+    end
+    if (index >= tx_frames.size()) begin
+      expect_that(1'b0, $sformatf("%s: no frame %0d (%s), expected %s", label, index,
+                                  frames_text(), expected));
+      return;
+    end
+    frame = tx_frames[index];
+    expect_that(
+        frame.kind == kind && frame.seq == seq && frame.with_ack == with_ack &&
+            (ip_id < 0 || frame.ip_id == 16'(ip_id)), $sformatf(
+        "%s: frame %0d is %s, expected %s", label, index, frame_text(frame), expected));
+  endtask
+
   // Segments that meet a reconnection: three of the previous connection, acknowledging its
   // ISS + 1, and the new connection's SYN-ACK
   typedef enum int unsigned {
@@ -1934,16 +2117,8 @@ module tmq_oe_session_tb;
     endcase
   endfunction
 
-  // Name a cycle relative to the CONNECT. Each text is built apart, because a ternary of string
-  // literals is formatted with padding by Verilator.
   function automatic string connect_cycle(input int offset);
-    if (offset < 0) begin
-      return $sformatf("CONNECT%0d", offset);
-    end
-    if (offset > 0) begin
-      return $sformatf("CONNECT+%0d", offset);
-    end
-    return "CONNECT";
+    return relative_cycle("CONNECT", offset);
   endfunction
 
   // Run one connection with ISS A, abort it, let its sweep end, then CONNECT with ISS B and give
@@ -1953,14 +2128,10 @@ module tmq_oe_session_tb;
     int               s;
     string            label;
     segment_summary_t late;
-    segment_start_t   chosen;
     seq_t             expected_rst;
     bit               meets_closed;
     bit               establishes;
     bit               draws_rst;
-    bit               timer_seen;
-    int               start_at;
-    int               end_at;
     int               rsts;
     int               syns;
     seq_t             rst_seq;
@@ -2024,70 +2195,29 @@ module tmq_oe_session_tb;
     expected_rst = late.ack;
 
     // Play the CONNECT, the summary and the transmit unit cycle by cycle
-    start_at = -LATE_LEAD - 1;
-    end_at = -LATE_LEAD - 1;
-    chosen = '0;
+    tx_reset(-LATE_LEAD, -LATE_LEAD, s);
+    for (int t = -LATE_LEAD; t <= LATE_TAIL; t++) begin
+      tx_cycle(t, t == 0 ? COMMAND_CONNECT : COMMAND_NONE, t == offset ? late : '0, label);
+    end
+    tx_release();
+    expect_that(tx_end_at < LATE_TAIL, $sformatf("%s: frame still open at the end", label));
+
+    // Count the SYNs and RSTs chosen, keeping the last of each
     rsts = 0;
     syns = 0;
     rst_seq = '0;
     rst_with_ack = 1'b0;
     syn_seq = '0;
-    timer_seen = 1'b0;
-    for (int t = -LATE_LEAD; t <= LATE_TAIL; t++) begin
-      command_valid = t == 0;
-      command_session = session_t'(s);
-      command = t == 0 ? COMMAND_CONNECT : COMMAND_NONE;
-      summary = t == offset ? late : '0;
-      segment_start = t == start_at ? chosen : '0;
-      segment_end = '0;
-      if (t == end_at) begin
-        segment_end.valid = 1'b1;
-        segment_end.session = session_t'(s);
-        segment_end.commit = 1'b1;
-      end
-
-      // Choose a segment once the previous frame has ended
-      if (t > end_at && (want[s].rst || want[s].syn || want[s].ack)) begin
-        chosen = '0;
-        chosen.valid = 1'b1;
-        chosen.session = session_t'(s);
-        if (want[s].rst) begin
-          chosen.kind = SEGMENT_RST;
-          chosen.seq = want[s].rst_seq;
-          chosen.flags = want[s].rst_with_ack ? FLAG_RST | FLAG_ACK : FLAG_RST;
-          rsts++;
-          rst_seq = want[s].rst_seq;
-          rst_with_ack = want[s].rst_with_ack;
-        end else if (want[s].syn) begin
-          chosen.kind = SEGMENT_SYN;
-          chosen.seq = want[s].snd_una;
-          chosen.flags = FLAG_SYN;
-          syns++;
-          syn_seq = want[s].snd_una;
-        end else begin
-          chosen.kind = SEGMENT_ACK;
-          chosen.seq = want[s].snd_nxt;
-          chosen.flags = FLAG_ACK;
-        end
-        start_at = t + 3;
-        end_at = t + 8;
-      end
-      @(negedge clk);
-
-      // Peek at the retransmission timer, which no port shows while the session is closed
-      if (status[s].state == TCP_CLOSED && dut.g_session[LATE_SESSION].u_tcp.resend_running &&
-          !timer_seen) begin
-        timer_seen = 1'b1;
-        expect_that(1'b0, $sformatf("%s: retransmission timer running in CLOSED at %s", label,
-                                    connect_cycle(t)));
+    foreach (tx_frames[i]) begin
+      if (tx_frames[i].kind == SEGMENT_RST) begin
+        rsts++;
+        rst_seq = tx_frames[i].seq;
+        rst_with_ack = tx_frames[i].with_ack;
+      end else if (tx_frames[i].kind == SEGMENT_SYN) begin
+        syns++;
+        syn_seq = tx_frames[i].seq;
       end
     end
-    command_valid = 1'b0;
-    command = COMMAND_NONE;
-    summary = '0;
-    segment_start = '0;
-    segment_end = '0;
-    expect_that(end_at < LATE_TAIL, $sformatf("%s: frame still open at the end", label));
 
     // Check the state and the numbers
     if (establishes) begin
@@ -2135,177 +2265,6 @@ module tmq_oe_session_tb;
       end while (kind != kind.first());
     end
     end_case();
-  endtask
-
-  // Segments that the transmit stand-in below chose for one session, in order
-  typedef struct packed {
-    segment_kind_e    kind;
-    logic [SEQ_W-1:0] seq;
-    logic             with_ack;
-    logic [SEQ_W-1:0] ack;
-    logic [15:0]      ip_id;
-  } tx_frame_t;
-
-  // Session of the stand-in cases, and an ACK of an earlier connection
-  localparam int CHOICE_SESSION = 0;
-  localparam logic [SEQ_W-1:0] OLD_ACK = 32'h5555_0000;
-
-  // Cycles past a close in which a timer left running would have used up its retries
-  localparam int QUIET_CYCLES = 2 * DIVIDER * (RTO_INITIAL + 2 * RTO_INITIAL + RTO_MAX);
-
-  // Cycles that the stand-in holds a SYN retry, as behind another session's frame
-  localparam int RETRY_HOLD = 2;
-
-  segment_start_t tx_chosen;
-  int             tx_start_at;
-  int             tx_end_at;
-  int             tx_busy_until;
-  bit             tx_timer_seen;
-  tx_frame_t      tx_frames[$];
-
-  // Name a cycle relative to the named one, as connect_cycle does
-  function automatic string relative_cycle(input string base, input int offset);
-    if (offset < 0) begin
-      return $sformatf("%s%0d", base, offset);
-    end
-    if (offset > 0) begin
-      return $sformatf("%s+%0d", base, offset);
-    end
-    return base;
-  endfunction
-
-  function automatic string frame_text(input tx_frame_t frame);
-    segment_kind_e kind;
-    string         text;
-    kind = frame.kind;
-    text = $sformatf("%s at %08h", kind.name(), frame.seq);
-    if (frame.with_ack) begin
-      text = {text, $sformatf(" with ACK %08h", frame.ack)};
-    end
-    return {text, $sformatf(", identification %0d", frame.ip_id)};
-  endfunction
-
-  function automatic string frames_text();
-    string text;
-    text = "";
-    foreach (tx_frames[i]) begin
-      if (i != 0) begin
-        text = {text, "; "};
-      end
-      text = {text, frame_text(tx_frames[i])};
-    end
-    if (tx_frames.size() == 0) begin
-      text = "nothing";
-    end
-    return text;
-  endfunction
-
-  // Start the stand-in with no frame open and the wire taken by other sessions until busy_until
-  task automatic tx_reset(input int first, input int busy_until);
-    tx_chosen = '0;
-    tx_start_at = first - 1;
-    tx_end_at = first - 1;
-    tx_busy_until = busy_until;
-    tx_timer_seen = 1'b0;
-    tx_frames.delete();
-  endtask
-
-  // Drive a command and a summary of CHOICE_SESSION for cycle t, and play the transmit unit:
-  // choice from the wants (RST, SYN, pure ACK) at a free frame boundary, start three cycles
-  // later, commit at c + 8
-  task automatic tx_cycle(input int t, input command_e code, input segment_summary_t segment,
-                          input string label);
-    int        s;
-    tx_frame_t frame;
-    s = CHOICE_SESSION;
-    command_valid = code != COMMAND_NONE;
-    command_session = session_t'(s);
-    command = code;
-    summary = segment;
-    segment_start = t == tx_start_at ? tx_chosen : '0;
-    segment_end = '0;
-    if (t == tx_end_at) begin
-      segment_end.valid = 1'b1;
-      segment_end.session = session_t'(s);
-      segment_end.commit = 1'b1;
-    end
-
-    // Choose once the last frame has ended and the wire is free
-    if (t > tx_end_at && t >= tx_busy_until && (want[s].rst || want[s].syn || want[s].ack)) begin
-      tx_chosen = '0;
-      tx_chosen.valid = 1'b1;
-      tx_chosen.session = session_t'(s);
-      if (want[s].rst) begin
-        tx_chosen.kind = SEGMENT_RST;
-        tx_chosen.seq = want[s].rst_seq;
-        tx_chosen.flags = want[s].rst_with_ack ? FLAG_RST | FLAG_ACK : FLAG_RST;
-      end else if (want[s].syn) begin
-        tx_chosen.kind = SEGMENT_SYN;
-        tx_chosen.seq = want[s].snd_una;
-        tx_chosen.flags = FLAG_SYN;
-      end else begin
-        tx_chosen.kind = SEGMENT_ACK;
-        tx_chosen.seq = want[s].snd_nxt;
-        tx_chosen.flags = FLAG_ACK;
-      end
-      frame.kind = tx_chosen.kind;
-      frame.seq = tx_chosen.seq;
-      frame.with_ack = tx_chosen.flags[TCP_ACK];
-      frame.ack = tx_chosen.kind == SEGMENT_RST ? want[s].rst_ack : want[s].rcv_nxt;
-      frame.ip_id = want[s].ip_id;
-      tx_frames.push_back(frame);
-      tx_start_at = t + 3;
-      tx_end_at = t + 8;
-    end
-    @(negedge clk);
-
-    // Peek at the retransmission timer, which no port shows
-    if (!tx_timer_seen && dut.g_session[CHOICE_SESSION].u_tcp.resend_running &&
-        (status[s].state == TCP_CLOSED ||
-         status[s].state == TCP_ESTABLISHED && status[s].snd_una == status[s].snd_max)) begin
-      tx_timer_seen = 1'b1;
-      expect_that(1'b0, $sformatf(
-                  "%s: retransmission timer running in %s, snd_una %08h, snd_max %08h, cycle %0d",
-                  label, status[s].state.name(), status[s].snd_una, status[s].snd_max, t));
-    end
-  endtask
-
-  task automatic tx_release();
-    command_valid = 1'b0;
-    command = COMMAND_NONE;
-    summary = '0;
-    segment_start = '0;
-    segment_end = '0;
-  endtask
-
-  // Check the count of frames chosen, and one of them. An ip_id below 0 is not checked.
-  task automatic expect_frame_count(input int count, input string label);
-    expect_that(tx_frames.size() == count, $sformatf(
-                "%s: %0d frames (%s), expected %0d", label, tx_frames.size(), frames_text(),
-                count));
-  endtask
-
-  task automatic expect_frame(input int index, input segment_kind_e kind, input seq_t seq,
-                              input bit with_ack, input int ip_id, input string label);
-    tx_frame_t frame;
-    string     expected;
-    expected = $sformatf("%s at %08h", kind.name(), seq);
-    if (with_ack) begin
-      expected = {expected, " with ACK"};
-    end
-    if (ip_id >= 0) begin
-      expected = {expected, $sformatf(", identification %0d", ip_id)};
-    end
-    if (index >= tx_frames.size()) begin
-      expect_that(1'b0, $sformatf("%s: no frame %0d (%s), expected %s", label, index,
-                                  frames_text(), expected));
-      return;
-    end
-    frame = tx_frames[index];
-    expect_that(
-        frame.kind == kind && frame.seq == seq && frame.with_ack == with_ack &&
-            (ip_id < 0 || frame.ip_id == 16'(ip_id)), $sformatf(
-        "%s: frame %0d is %s, expected %s", label, index, frame_text(frame), expected));
   endtask
 
   function automatic segment_summary_t closed_segment(input logic [5:0] flags, input seq_t seq,
